@@ -1,0 +1,256 @@
+Decoder specification
+=====================
+
+The decoder runs fast simplified successive-cancellation decoding on a tree
+schedule compiled from the job's frozen mask. This section defines its
+results bit for bit and its cycle bound. The reference model follows it, and
+the RTL must match the model on every frame.
+
+Code conventions
+----------------
+
+The codeword is x = u·F^⊗n over GF(2), with F = [[1, 0], [1, 1]] and no
+bit-reversal permutation. A node v of length N_v covers a contiguous range of
+u. Its left child covers the first half and its right child the second half.
+With β_l and β_r the children's partial sums, the node's partial sum is
+β_v = (β_l ⊕ β_r, β_r). The root's partial sum is the codeword.
+
+The frozen mask has N bits, and a set bit freezes u_i to zero. The K clear
+bits form the information set A. Because the code is systematic, the K
+information bits are x_A in increasing index order. Of these, the first K − C
+are the payload and the last C are the CRC of the payload.
+
+CRC
+~~~
+
+The CRC register r has C bits and starts at ``CRC_INIT``. For every payload
+bit b, in order:
+
+#. t = b ⊕ r[C−1]
+#. r = (r << 1) mod 2^C
+#. if t = 1, then r = r ⊕ ``CRC_POLY``
+
+The C CRC bits are r[C−1], r[C−2], …, r[0], in this order. There is no final
+inversion. For C = 0 there is no CRC.
+
+Fixed point
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - rule
+   * - input LLR byte y
+     - signed, positive favours a zero bit
+   * - channel LLR
+     - min(31, max(−31, y)), 6 bits
+   * - punctured position
+     - 0
+   * - shortened position
+     - +31
+   * - alpha inside the tree
+     - 8 bits, saturated to [−127, +127]
+   * - hard decision h(a)
+     - 1 when a < 0, otherwise 0
+
+For E < N, the E input bytes are the LLRs of positions N − E to N − 1 with
+``PUNCTURE`` set, and of positions 0 to E − 1 without it.
+
+For a node with alpha α of length N_v, let a_i = α_i and b_i = α_(i+N_v/2)
+for i below N_v/2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - function
+     - value
+   * - f(a, b)
+     - sign(a)·sign(b)·min(abs(a), abs(b)), where sign(0) = +1
+   * - g(a, b, β)
+     - sat(b + a) when β = 0, sat(b − a) when β = 1
+   * - sat(v)
+     - min(127, max(−127, v))
+
+f never leaves the input range, so it needs no saturation. The left child's
+alpha is f(a_i, b_i) and the right child's alpha is g(a_i, b_i, β_l[i]).
+
+Node types
+----------
+
+The compiler classifies every node of the code tree by its slice of the mask,
+in this order of precedence:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 30 46
+
+   * - record
+     - code
+     - pattern of u (F frozen, I information)
+     - decision at L = 1
+   * - rate-0
+     - 1
+     - all F
+     - β = 0
+   * - rate-1
+     - 2
+     - all I
+     - β_i = h(α_i)
+   * - REP
+     - 3
+     - F…F I, any N_v ≥ 2
+     - s = Σ α_i at full width; every β_i = 1 when s < 0, else 0
+   * - SPC
+     - 4
+     - F I…I, N_v ≥ 4
+     - β_i = h(α_i); when the parity of β is odd, β_j is inverted, where j is the lowest index with the smallest abs(α_j)
+   * - REP-SPC
+     - 5
+     - F F F I F I I I, N_v = 8
+     - the REP rule on the left child, then the SPC rule on the right child, as if the node were internal
+   * - leaf IF
+     - 6
+     - I F, N_v = 2
+     - β = (h(f(α_0, α_1)), 0)
+   * - internal
+     - 0
+     - any other pattern
+     - decode the left child, then the right child
+
+Every node of length 2 matches one of the leaf patterns, so leaves are at
+least 2 long and a profile has at most N − 1 records. Any leaf kind can be the
+root: K = N gives rate-1, K = 1 with the last bit free gives REP, and K = N − 1
+with u_0 frozen gives SPC.
+
+Schedule records
+~~~~~~~~~~~~~~~~
+
+The profile is the pruned tree in preorder, one 4-bit record per node with
+the codes above. An internal node's record is followed by the records of its
+left subtree and then of its right subtree. Records carry no lengths or
+addresses. The sequencer starts with the root at length N and rebuilds every
+node's length from a depth-first stack. Sixteen records are packed into a
+64-bit record word, record i in bits 4(i mod 16)+3 to 4(i mod 16).
+
+Decoding at L = 1
+-----------------
+
+Decoding visits the tree depth first. At an internal node it computes the
+left child's alpha with f (the f step), decodes the left child, computes the
+right child's alpha with g (the g step), decodes the right child, and forms
+its own partial sum. At a leaf it applies the rule of its type. The root's
+alpha is the channel LLRs.
+
+The result is the payload, the first K − C information bits of the root's
+partial sum in increasing index order. With ``OUT_CODEWORD`` the result is the
+whole N-bit codeword estimate instead. CRC_OK is set when C is above zero and
+the CRC of the payload bits equals the last C information bits. The record
+reports ``LIST_USED`` of 1 and ``ATTEMPTS`` of 1 for an OK job.
+
+Node latencies and the bound
+----------------------------
+
+The sequencer charges each step of the schedule a number of cycles. With
+W(N_v) = ceil(N_v / (2·LANES)), the stated latencies are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles at L = 1
+   * - f or g step entering a node of length N_v
+     - ceil(N_v / LANES)
+   * - rate-0
+     - 1
+   * - rate-1
+     - W(N_v) + 2
+   * - REP
+     - W(N_v) + 4
+   * - SPC
+     - W(N_v) + 4
+   * - REP-SPC
+     - 4
+   * - leaf IF
+     - 2
+
+The bound of a schedule is the sum of these charges over every step of the
+tree. For example, the tree of N = 64 whose root is internal with a rate-0
+left child and a rate-1 right child has two steps of ceil(32/64) = 1 cycle
+and the two leaves, so its bound is 1 + 1 + 1 + (1 + 2) = 6 cycles.
+
+Decode cycles are counted from the cycle in which the job's first step is
+issued to the cycle in which its last node step ends, and summed over
+attempts. The requirement is decode cycles at or below 1.1 times the bound
+for (32768, 29492) at L = 1. Select cycles run from the cycle in which the
+selector takes the job to the cycle in which its last result word is in the
+result buffer, and are reported apart. The tests compare the cycle fields of
+a record with the bound and the timing rules, not with an exact value.
+
+Profile cache
+-------------
+
+The cache has four slots. A slot holds 8,192 records and a mask of up to
+N_MAX bits. A profile with R records takes ceil(R / 8,192) slots, which need
+not be adjacent. Its mask is held by its first slot. The key of a profile is
+the pair (``PROFILE_ID``, ``N_LOG2``).
+
+A lookup that hits pins the profile's slots and skips the mask read and the
+compile. A lookup that misses reads the mask, classifies the tree, and writes
+the records into slots taken from the unpinned ones, least recently used
+first. Taking a slot that belongs to another profile invalidates that whole
+profile. If too few unpinned slots exist, the compile waits until a job
+retires. A profile's tag becomes valid only after its last record and its
+last mask word have been written, so an error or abort during the compile
+leaves no profile behind. The compiling job still uses its records.
+
+The number of clear mask bits is stored with the profile. A job whose K
+differs from it completes INVALID, on a hit as on a miss.
+
+PROFILE_FLUSH clears every tag at once. A job that holds slots at that moment
+keeps reading them, and a compile in progress finishes for its own job, but
+neither profile can be hit again. Pins are released when their job retires,
+whatever its status.
+
+Decode job flow
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - fetch
+     - read and check the descriptor
+   * - profile
+     - look up the profile, or read the mask and compile it
+   * - load
+     - fill a free channel buffer from the LLR input
+   * - decode
+     - run the schedule on that buffer
+   * - select
+     - extract the result into the result buffer, check the CRC
+   * - write-back
+     - write the result, then the completion record
+   * - retire
+     - unpin the profile's slots and free the channel buffer
+
+Jobs enter every stage in fetch order, and every job passes every stage. A
+stage that receives a job whose status is already set passes it on without
+doing work, so a failed job still reaches retire and releases what it holds.
+The next job loads while the current one decodes, and the selector works on
+job n while job n + 1 decodes. Job n + 1 writes no partial sum until the
+selector has made its last read of job n. The selector starts job n + 1 only
+after job n's last result beat has been handed to the DMA.
+
+An abort ends the named job in whichever of the stages before write-back it
+is in, once its outstanding DMA bursts have drained, and the job continues
+through the remaining stages as a failed job.
+
+LLR front end
+-------------
+
+The front end reads E bytes, saturates them, and inserts the values of the
+removed positions, so the channel buffer holds N channel LLRs. There are two
+channel buffers. A buffer is taken at load and returned at retire, so at most
+two jobs hold buffers between load and retire.

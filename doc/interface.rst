@@ -1,0 +1,708 @@
+Interface specification
+=======================
+
+Porcupine-SCL encodes and decodes polar codes for jobs that software places in
+descriptor rings in system memory. The block has one clock, one active-low
+asynchronous reset, an AXI4-Lite slave for its registers, a 128-bit AXI4 master
+for every memory access and a level interrupt. Every code parameter travels
+with the job, so any power-of-two length N from 32 to N_MAX, any dimension K
+and any frozen set can follow each other without reconfiguration.
+
+Software fills decode and encode descriptors, advances a producer index, and
+reads 32-byte completion records from a completion ring that the block fills.
+The code conventions, the fixed-point rules and the decoder's exact behaviour
+are given in the decoder specification (``decoder.rst``) and the encoder
+specification (``encoder.rst``).
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. Inputs are sampled and outputs are
+driven on the rising edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 333 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low; released synchronously inside the block
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``, ``s_axil_awaddr_i``
+     - 
+     - 1, 1, 12
+     - AXI4-Lite write address; ``s_axil_awprot_i`` (3) is ignored
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``, ``s_axil_wdata_i``, ``s_axil_wstrb_i``
+     - 
+     - 1, 1, 32, 4
+     - AXI4-Lite write data
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``, ``s_axil_bresp_o``
+     - 
+     - 1, 1, 2
+     - AXI4-Lite write response
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``, ``s_axil_araddr_i``
+     - 
+     - 1, 1, 12
+     - AXI4-Lite read address; ``s_axil_arprot_i`` (3) is ignored
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``, ``s_axil_rdata_o``, ``s_axil_rresp_o``
+     - 
+     - 1, 1, 32, 2
+     - AXI4-Lite read data
+   * - ``m_axi_ar*``
+     - out
+     - 
+     - AXI4 read address: ``arid`` (4), ``araddr`` (64), ``arlen`` (8), ``arsize`` (3), ``arburst`` (2), ``arcache`` (4), ``arprot`` (3), ``arvalid``, input ``arready``
+   * - ``m_axi_r*``
+     - in
+     - 
+     - AXI4 read data: ``rid`` (4), ``rdata`` (128), ``rresp`` (2), ``rlast``, ``rvalid``, output ``rready``
+   * - ``m_axi_aw*``
+     - out
+     - 
+     - AXI4 write address: ``awid`` (4), ``awaddr`` (64), ``awlen`` (8), ``awsize`` (3), ``awburst`` (2), ``awcache`` (4), ``awprot`` (3), ``awvalid``, input ``awready``
+   * - ``m_axi_w*``
+     - out
+     - 
+     - AXI4 write data: ``wdata`` (128), ``wstrb`` (16), ``wlast``, ``wvalid``, input ``wready``
+   * - ``m_axi_b*``
+     - in
+     - 
+     - AXI4 write response: ``bid`` (4), ``bresp`` (2), ``bvalid``, output ``bready``
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, high while any enabled cause is set
+
+Every AXI4 port name carries the ``_i`` or ``_o`` suffix of its direction, for
+example ``m_axi_arvalid_o`` and ``m_axi_rdata_i``. The master issues INCR
+bursts of full 16-byte beats (``arsize`` and ``awsize`` of 4), with ``arcache``
+and ``awcache`` of 4'b0011 and ``arprot`` and ``awprot`` of 3'b000. A burst
+carries at most 256 bytes and never crosses a 4 KB boundary. The master has no
+lock, QoS, region or user signals.
+
+AXI4-Lite
+~~~~~~~~~
+
+The register port accepts one write and one read at a time. A write needs
+both its address and its data, which may arrive in either order or together.
+Byte strobes are honoured for every read-write register. An access to an
+offset that holds no register is answered OKAY, a read of it returns zero and
+a write to it has no effect. The port never answers SLVERR or DECERR.
+
+AXI4 master IDs
+~~~~~~~~~~~~~~~
+
+Each client of the DMA has its own ID, so the memory may reorder and
+interleave data across clients while each client's bursts return in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - read client
+     - write client
+   * - 0
+     - descriptor fetch
+     - completion records
+   * - 1
+     - decoder frozen mask
+     - combining buffer write-back
+   * - 2
+     - LLR input
+     - decode result
+   * - 3
+     - combining buffer read
+     - encoder output
+   * - 4
+     - encoder frozen mask
+     - 
+   * - 5
+     - encoder payload
+     - 
+   * - 7
+     - scatter-list entries
+     - 
+
+The master keeps at most 16 read bursts and 8 write bursts outstanding. It
+issues a read burst only when the receiving client has buffer space for all
+of it, so ``m_axi_rready_o`` stays high outside reset. It issues a write
+address only when every beat of that burst is buffered. Write strobes are
+clear for every byte outside the buffer being written. A read or write
+response whose ID matches no outstanding burst is taken and dropped.
+
+Registers
+---------
+
+Registers are 32 bits wide. Reset values are given in hexadecimal. RW
+registers read back what was written, RO registers ignore writes, WO registers
+read as zero, and W1C bits are cleared by writing one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 12 48
+
+   * - offset
+     - name
+     - access
+     - reset
+     - contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 5043_5031
+     - identity
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0001_0000
+     - major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CAP``
+     - RO
+     - build
+     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding built in bit 16, soft combining built in bit 17
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0000_0000
+     - bit 0 DEC_EN, bit 1 ENC_EN, bit 2 CPL_EN, bit 4 STOP
+   * - 0x014
+     - ``CMD``
+     - WO
+     - 0000_0000
+     - bit 0 PROFILE_FLUSH
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0000_0001
+     - bit 0 IDLE, bit 1 DEC_HALT, bit 2 ENC_HALT, bit 3 CPL_HALT
+   * - 0x020
+     - ``DEC_ABORT``
+     - WO
+     - 0000_0000
+     - ring index of the decode job to abort in bits 15:0
+   * - 0x024
+     - ``ENC_ABORT``
+     - WO
+     - 0000_0000
+     - ring index of the encode job to abort in bits 15:0
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - 0000_0000
+     - bit 0 CPL, bit 1 DEC_RING_ERR, bit 2 ENC_RING_ERR, bit 3 CPL_RING_ERR
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - 0000_0000
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x040
+     - ``DEC_BASE_LO``
+     - RW
+     - 0000_0000
+     - decode ring base address, bits 31:6 (bits 5:0 read as zero)
+   * - 0x044
+     - ``DEC_BASE_HI``
+     - RW
+     - 0000_0000
+     - decode ring base address, bits 63:32
+   * - 0x048
+     - ``DEC_SIZE_LOG2``
+     - RW
+     - 0000_0000
+     - log2 of the number of descriptors in bits 3:0, at most 15
+   * - 0x04C
+     - ``DEC_PROD``
+     - RW
+     - 0000_0000
+     - producer index in bits 15:0, written by software
+   * - 0x050
+     - ``DEC_CONS``
+     - RO
+     - 0000_0000
+     - consumer index in bits 15:0, advanced by the block
+   * - 0x060 to 0x070
+     - ``ENC_*``
+     - 
+     - 
+     - encode ring, laid out as the decode ring
+   * - 0x080
+     - ``CPL_BASE_LO``
+     - RW
+     - 0000_0000
+     - completion ring base address, bits 31:5 (bits 4:0 read as zero)
+   * - 0x084
+     - ``CPL_BASE_HI``
+     - RW
+     - 0000_0000
+     - completion ring base address, bits 63:32
+   * - 0x088
+     - ``CPL_SIZE_LOG2``
+     - RW
+     - 0000_0000
+     - log2 of the number of records in bits 3:0, at most 15
+   * - 0x08C
+     - ``CPL_PROD``
+     - RO
+     - 0000_0000
+     - producer index in bits 15:0, advanced by the block
+   * - 0x090
+     - ``CPL_CONS``
+     - RW
+     - 0000_0000
+     - consumer index in bits 15:0, written by software
+
+Unused bits read as zero. ``BASE`` and ``SIZE_LOG2`` writes are ignored while
+the ring's enable bit in ``CTRL`` is set. A ``SIZE_LOG2`` value above 15 is
+stored as 15.
+
+Rings
+-----
+
+A ring is an array of 2^SIZE_LOG2 entries at its base address. Indices are
+16-bit counters that wrap at 65,536, and index i refers to entry i mod
+2^SIZE_LOG2. A ring holds PROD − CONS entries (mod 65,536), and software must
+keep that count at or below the ring size.
+
+Descriptor rings
+~~~~~~~~~~~~~~~~
+
+While DEC_EN is set, STOP is clear and DEC_HALT is clear, the block fetches
+the descriptor at DEC_CONS whenever DEC_CONS differs from DEC_PROD and it has
+room for another job. DEC_CONS advances by one once the descriptor's read has
+completed with OKAY. The entry may then be reused by software. The encode ring
+works the same way with ENC_EN and ENC_HALT. The block prefetches up to two
+descriptors per ring ahead of the job being started.
+
+If a descriptor read ends with any response other than OKAY, the ring halts:
+the HALT bit of that ring is set, its error cause is raised, the consumer
+index stays on the failed entry and no record is written for it. Jobs already
+fetched run to completion. Clearing the ring's enable bit clears its HALT bit,
+and setting the enable bit again resumes the fetch at the consumer index.
+
+Completion ring
+~~~~~~~~~~~~~~~
+
+Every fetched descriptor produces exactly one completion record, whatever its
+status. Records are written at CPL_PROD while CPL_EN is set, CPL_HALT is clear
+and CPL_PROD − CPL_CONS is below the ring size. A full ring, or a cleared
+CPL_EN, stalls the engine whose job is finishing, and that engine resumes
+when software advances CPL_CONS or sets CPL_EN. CPL_PROD advances, and the
+CPL cause is raised, only after the record's own write response has returned
+OKAY. A record is written only after every write response of the job's
+output has returned.
+
+Decode jobs complete in the order in which they were fetched, and so do
+encode jobs. Records of the two engines interleave in the order in which the
+jobs finish. When both engines finish in the same cycle, the decode record is
+written first.
+
+If a record write ends with any response other than OKAY, the completion ring
+halts: CPL_HALT is set, the CPL_RING_ERR cause is raised, CPL_PROD stays where
+it was, and both engines stall at their next record. Clearing CPL_EN clears
+CPL_HALT, and the stalled record is written again when CPL_EN is set.
+
+Descriptors
+-----------
+
+Decode and encode descriptors are 64 bytes, little endian, and aligned to 64
+bytes by their ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 18 64
+
+   * - offset
+     - bytes
+     - field
+     - meaning
+   * - 0x00
+     - 4
+     - ``TAG``
+     - copied into the completion record
+   * - 0x04
+     - 1
+     - ``N_LOG2``
+     - log2 of the code length N
+   * - 0x05
+     - 1
+     - ``LIST_SIZE``
+     - decode only: L, or Lmax in adaptive mode (1, 2, 4 or 8)
+   * - 0x06
+     - 2
+     - ``FLAGS``
+     - see below
+   * - 0x08
+     - 2
+     - ``K``
+     - code dimension, including the C CRC bits
+   * - 0x0A
+     - 2
+     - ``E``
+     - transmitted length
+   * - 0x0C
+     - 1
+     - ``CRC_LEN``
+     - CRC length C, 0 to 24
+   * - 0x0D
+     - 1
+     - reserved
+     - ignored
+   * - 0x0E
+     - 2
+     - ``PROFILE_ID``
+     - decode only: software's name for the frozen set, the cache key with N
+   * - 0x10
+     - 4
+     - ``CRC_POLY``
+     - CRC polynomial in bits C−1:0, the x^C term implied
+   * - 0x14
+     - 4
+     - ``CRC_INIT``
+     - initial CRC register in bits C−1:0
+   * - 0x18
+     - 8
+     - ``MASK_ADDR``
+     - frozen mask, N bits packed LSB first, a set bit freezes u_i
+   * - 0x20
+     - 8
+     - ``IN_ADDR``
+     - decode: E signed LLR bytes; encode: K − C payload bits packed LSB first
+   * - 0x28
+     - 8
+     - ``OUT_ADDR``
+     - decode: the result; encode: E coded bits packed LSB first
+   * - 0x30
+     - 8
+     - ``COMB_ADDR``
+     - decode only: combining buffer of N signed bytes
+   * - 0x38
+     - 8
+     - reserved
+     - ignored
+
+Bits of the CRC fields above C − 1 are ignored. Buffers may have any byte
+address and need not be aligned.
+
+.. list-table:: ``FLAGS``
+   :header-rows: 1
+
+   * - bit
+     - name
+     - meaning
+   * - 0
+     - ``ADAPTIVE``
+     - decode: first attempt at L = 1, one retry at Lmax on a CRC failure
+   * - 1
+     - ``OUT_CODEWORD``
+     - decode: write the N-bit codeword estimate instead of the payload
+   * - 2
+     - ``COMBINE``
+     - decode: add the combining buffer to the input and write the sums back
+   * - 3
+     - ``PUNCTURE``
+     - remove the first N − E positions instead of the last
+   * - 4
+     - ``IN_SG``
+     - ``IN_ADDR`` points to a scatter list
+   * - 5
+     - ``OUT_SG``
+     - ``OUT_ADDR`` points to a scatter list
+   * - 6
+     - ``COMB_SG``
+     - decode: ``COMB_ADDR`` points to a scatter list
+   * - 15:7
+     - reserved
+     - must be zero
+
+An encode descriptor may set only ``PUNCTURE``, ``IN_SG`` and ``OUT_SG``.
+
+Validation
+~~~~~~~~~~
+
+The block checks every fetched descriptor before any of its buffers is read.
+A descriptor that fails a check completes with the status in the table and
+does no other memory access. When several checks fail, INVALID is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - condition
+     - status
+   * - ``N_LOG2`` below 5 or above log2 N_MAX
+     - INVALID
+   * - K of 0 or above N
+     - INVALID
+   * - E below K or above N
+     - INVALID
+   * - C above 24, or C not below K
+     - INVALID
+   * - decode: ``LIST_SIZE`` not 1, 2, 4 or 8
+     - INVALID
+   * - decode: ``LIST_SIZE`` above 1 with N above 4,096
+     - INVALID
+   * - decode: ``ADAPTIVE`` with C of 0, or with ``LIST_SIZE`` of 1
+     - INVALID
+   * - a reserved flag set, or a decode-only flag in an encode descriptor
+     - INVALID
+   * - decode: ``LIST_SIZE`` above 1 or ``ADAPTIVE`` in a build without list decoding
+     - UNSUPPORTED
+   * - decode: ``COMBINE`` in a build without soft combining
+     - UNSUPPORTED
+
+After the descriptor checks, the decoder compares K with the number of clear
+bits in the frozen mask. A job whose K differs completes INVALID without
+reading its LLRs. The encoder makes the same comparison after it has read the
+mask. It then completes INVALID and its output buffer holds undefined data.
+
+For shortening (E < N without ``PUNCTURE``) the mask must freeze the last
+N − E positions. The block does not check this. A mask that breaks the rule
+gives a codeword that is not zero at the removed positions, and the decoder
+assumes that it is.
+
+Scatter lists
+~~~~~~~~~~~~~
+
+A buffer flag set in ``FLAGS`` makes its address point to a scatter list of
+16-byte entries, aligned to 16 bytes. The entries are read in order and their
+lengths add up to the buffer length. The walker never reads past an entry
+with the last flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - bytes
+     - field
+   * - 0x00
+     - 8
+     - address of the piece, any byte alignment
+   * - 0x08
+     - 4
+     - length of the piece in bytes
+   * - 0x0C
+     - 4
+     - bit 0 LAST, other bits ignored
+
+An entry of length zero, or a list whose last entry ends before the buffer
+does, ends the job with SG_ERROR. The bytes of a piece beyond the buffer's
+length are not accessed. A non-OKAY response to an entry read ends the job
+with DMA_ERROR.
+
+Buffer lengths
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - length in bytes
+   * - frozen mask
+     - N / 8
+   * - decode input
+     - E
+   * - decode result, payload
+     - ceil((K − C) / 8)
+   * - decode result, codeword
+     - N / 8
+   * - combining buffer
+     - N
+   * - encode payload
+     - ceil((K − C) / 8)
+   * - encode output
+     - ceil(E / 8)
+
+Bit streams are packed LSB first: bit j of a stream is bit j mod 8 of byte
+j / 8. The unused high bits of a written stream's last byte are zero. The
+unused high bits of a read stream's last byte are ignored.
+
+Completion records
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 18 64
+
+   * - offset
+     - bytes
+     - field
+     - meaning
+   * - 0x00
+     - 4
+     - ``TAG``
+     - the descriptor's tag
+   * - 0x04
+     - 1
+     - ``STATUS``
+     - status code
+   * - 0x05
+     - 1
+     - ``TYPE``
+     - 0 decode, 1 encode
+   * - 0x06
+     - 1
+     - ``FLAGS``
+     - bit 0 CRC_OK, bit 1 COMB_UNDEFINED
+   * - 0x07
+     - 1
+     - ``LIST_USED``
+     - list size of the last decode attempt, 0 when none ran
+   * - 0x08
+     - 1
+     - ``ATTEMPTS``
+     - decode attempts run, 0 to 2
+   * - 0x09
+     - 1
+     - reserved
+     - zero
+   * - 0x0A
+     - 2
+     - ``RING_INDEX``
+     - the 16-bit ring index at which the descriptor was fetched
+   * - 0x0C
+     - 4
+     - ``CYCLES``
+     - decode: decode cycles of all attempts; encode: cycles from the job's start to its last output write response
+   * - 0x10
+     - 4
+     - ``SELECT_CYCLES``
+     - decode: cycles spent in selection; encode: zero
+   * - 0x14
+     - 12
+     - reserved
+     - zero
+
+CRC_OK is set when C is above zero and the selected path's CRC matches. It is
+clear when C is zero. For a job that ends with any status other than OK,
+CRC_OK is clear and the cycle counts hold what was counted until the job
+ended. The cycle counters saturate at 2^32 − 1.
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - name
+     - cause
+   * - 0
+     - OK
+     - the job ran to the end; the CRC result is in ``FLAGS``
+   * - 1
+     - INVALID
+     - a field out of range, or K that disagrees with the mask
+   * - 2
+     - UNSUPPORTED
+     - a feature left out of this build
+   * - 3
+     - DMA_ERROR
+     - a response other than OKAY on one of the job's buffers or scatter lists
+   * - 4
+     - SG_ERROR
+     - a zero-length entry, or a list that ends before the buffer
+   * - 5
+     - ABORTED
+     - ended by a write to the engine's abort register
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Causes
+stay set until software clears them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - set when
+   * - 0
+     - CPL
+     - a completion record's write response has returned
+   * - 1
+     - DEC_RING_ERR
+     - the decode ring halts on a descriptor read error
+   * - 2
+     - ENC_RING_ERR
+     - the encode ring halts on a descriptor read error
+   * - 3
+     - CPL_RING_ERR
+     - the completion ring halts on a record write error
+
+Stop, idle and abort
+--------------------
+
+Setting STOP ends the fetch of new descriptors on both rings once any
+descriptor read in progress has completed. Jobs already fetched run to
+completion and write their records. IDLE is set when no job is in flight in
+either engine, no record is waiting to be written and no AXI4 burst is
+outstanding. Clearing STOP resumes the fetch.
+
+A write to DEC_ABORT names a decode job by the ring index at which it was
+fetched. If that job is in flight and has not begun its write-back, it ends
+with status ABORTED as soon as its outstanding bursts have drained, and the
+job behind it continues normally. A write that names no such job has no
+effect. Write-back begins when the decoder starts writing the job's result,
+so an aborted job never leaves a partial result behind a record that says
+OK. ENC_ABORT does the same for encode jobs, whose write-back begins with the
+first output byte handed to the DMA. The record's status tells software which
+of the two happened.
+
+Reset
+-----
+
+Reset clears every register and every piece of state to the values in the
+register table. While ``rst_ni`` is low, and in the cycle in which it is
+released, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
+``s_axil_bvalid_o``, ``s_axil_rvalid_o``, ``m_axi_arvalid_o``,
+``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``irq_o`` are low. The first
+AXI4-Lite access after reset is accepted from the first cycle in which
+``rst_ni`` has been high at two rising edges, and it sees reset values.
+
+Outstanding AXI4 bursts live in the interconnect, so the block alone may be
+reset only while IDLE is set. Otherwise the block and the interconnect behind
+its master port must be reset together. Rings come out of reset disabled,
+with all indices at zero and the profile cache empty.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests in the same cycle
+     - outcome
+   * - a write of one to an IRQ_STATUS bit and that cause being set
+     - the cause stays set
+   * - a write to DEC_PROD or ENC_PROD while that ring's descriptor is being read
+     - the read in progress is not affected; the new value is used for the next fetch decision, from the next cycle on
+   * - a write to CPL_CONS while a record is being written
+     - the write in progress is not affected; the new value is used from the next cycle on
+   * - an abort write and the named job beginning its write-back
+     - write-back wins, and the job completes with its own status
+   * - an abort write and the named job completing before write-back (an INVALID job, for example)
+     - the job's own status wins
+   * - PROFILE_FLUSH while a job holds a profile slot
+     - every tag is cleared at once; the holding job keeps reading its slots, which return to the free pool when it retires
+   * - PROFILE_FLUSH while a profile is being compiled
+     - the compiling job uses its profile, but the profile's tag never becomes valid, so later jobs miss
+   * - PROFILE_FLUSH and a lookup
+     - the flush acts first, so the lookup misses
+   * - setting STOP while a descriptor read is in progress
+     - the read completes and its job runs; no further descriptor is read
+   * - a write to CTRL clearing an enable bit while its ring is being read
+     - the read in progress completes and its job runs
+   * - two abort writes naming different jobs
+     - each is handled in its own cycle; the register port takes one write at a time
+
+Software that reuses a profile ID for a different mask must write
+PROFILE_FLUSH after every job that used the old mask has passed its profile
+lookup, and before it produces the first descriptor with the new mask.
