@@ -1,0 +1,99 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+.DELETE_ON_ERROR:
+
+BUILD := build
+JOBS  ?= $(shell nproc)
+TOP   ?= pcp_top
+RTL_F ?= rtl/pcp.f
+
+# shipped builds, then the reduced configuration for layout
+BUILDS            := default nolist nocombine
+DEFINES_default   :=
+DEFINES_nolist    := -DPCP_LIST_EN=0
+DEFINES_nocombine := -DPCP_COMBINE_EN=0
+DEFINES_pnr       := -DPCP_LANES=16 -DPCP_N_MAX_LOG2=12
+
+LINT_WAIVERS := rtl/lint_waivers.vlt
+
+TESTS :=
+
+include tools/sim.mk tools/synth.mk
+include $(wildcard dv/*/tb.mk)
+
+.PHONY: ci check-tools lint test elab mutants clean FORCE
+
+ci:
+	@status=0; \
+	for target in lint test elab mutants; do \
+	  $(MAKE) --no-print-directory -k $$target || status=1; \
+	done; \
+	exit $$status
+
+check-tools:
+	@missing=0; \
+	for tool in verilator slang $(SIM_TOOLS) $(SYNTH_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# lint
+lint: $(BUILDS:%=lint-%)
+
+.PHONY: $(BUILDS:%=lint-%) lint-pnr
+$(BUILDS:%=lint-%) lint-pnr: lint-%:
+	@status=0; \
+	echo "verilator lint, build $*"; \
+	verilator --lint-only --quiet -Wall $(DEFINES_$*) $(LINT_WAIVERS) -f $(RTL_F) --top-module $(TOP) || status=1; \
+	echo "slang, build $*"; \
+	slang --quiet -Werror $(DEFINES_$*) -f $(RTL_F) --top $(TOP) || status=1; \
+	if [ $$status -eq 0 ]; then echo "lint-$*: clean"; else echo "lint-$*: FAILED"; fi; \
+	exit $$status
+
+# test suites run side by side, each into its own log
+TEST_LOG     := $(BUILD)/test
+TEST_TIMEOUT ?= 3600
+
+test:
+	@rm -rf $(TEST_LOG)
+	@mkdir -p $(TEST_LOG)
+	@-$(MAKE) --no-print-directory -k -j$(JOBS) $(TESTS:test-%=$(TEST_LOG)/%.rc)
+	@passed=0; failed=0; \
+	if [ -z "$(strip $(TESTS))" ]; then \
+	  echo "test: no testbench found"; failed=1; \
+	fi; \
+	for name in $(TESTS:test-%=%); do \
+	  rc=$$(cat $(TEST_LOG)/$$name.rc 2>/dev/null || echo missing); \
+	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(TEST_LOG)/$$name.log | tail -n 1 || true); \
+	  if [ -z "$$line" ]; then \
+	    echo "$$name: no closing line (exit status $$rc)"; \
+	    failed=$$((failed + 1)); \
+	    continue; \
+	  fi; \
+	  set -- $$line; \
+	  passed=$$((passed + $$2)); \
+	  failed=$$((failed + $$4)); \
+	  if [ "$$rc" != 0 ] && [ "$$4" = 0 ]; then \
+	    echo "$$name: exit status $$rc"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(TEST_LOG)/%.rc: FORCE
+	@if timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$* > $(TEST_LOG)/$*.log 2>&1; \
+	then echo 0 > $@; else echo $$? > $@; fi
+	@cat $(TEST_LOG)/$*.log
+
+# elab, synth and pnr recipes are in tools/synth.mk
+elab: $(BUILDS:%=elab-%)
+
+mutants:
+	dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,24 @@
+# reduced configuration for layout: 16 lanes, N up to 4096 (PCP_LANES=16, PCP_N_MAX_LOG2=12)
+export DESIGN_NAME     ?= pcp_top
+export DESIGN_NICKNAME ?= pcp
+export PLATFORM         = asap7
+
+# the netlist of synthesis is handed in as SYNTH_NETLIST_FILES
+export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        ?= $(dir $(DESIGN_CONFIG))constraints.sdc
+
+# memory macros behind the RAM wrappers
+PCP_MACROS              = fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS  = $(foreach m,$(PCP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(PCP_MACROS),$(LIB_DIR)/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners, the macros after the cells
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 20
+export PLACE_DENSITY    ?= 0.60
