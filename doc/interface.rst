@@ -462,7 +462,8 @@ does no other memory access. When several checks fail, INVALID is reported.
 After the descriptor checks, the decoder compares K with the number of clear
 bits in the frozen mask. A job whose K differs completes INVALID without
 reading its LLRs. The encoder makes the same comparison after it has read the
-mask. It then completes INVALID and its output buffer holds undefined data.
+mask, and may already have read its payload. It then completes INVALID,
+writes no output, and its output buffer holds undefined data.
 
 For shortening (E < N without ``PUNCTURE``) the mask must freeze the last
 N − E positions. The block does not check this. A mask that breaks the rule
@@ -652,8 +653,10 @@ job behind it continues normally. A write that names no such job has no
 effect. Write-back begins when the decoder starts writing the job's result,
 so an aborted job never leaves a partial result behind a record that says
 OK. ENC_ABORT does the same for encode jobs, whose write-back begins with the
-first output byte handed to the DMA. The record's status tells software which
-of the two happened.
+first output byte handed to the DMA. An encode job aborted after its output
+write was requested but before its first byte was handed over still
+completes ABORTED, with its output written. The record's status tells
+software which of the two happened.
 
 Reset
 -----

@@ -1,0 +1,154 @@
+`include "pcp_assert.svh"
+
+// fifo fill levels are not needed here
+/* verilator lint_off PINCONNECTEMPTY */
+
+module pcp_enc_wr
+  import pcp_pkg::*;
+  import pcp_enc_pkg::*;
+(
+  input  logic          clk_i,
+  input  logic          rst_ni,
+
+  input  logic          dispatch_i,
+  input  job_id_t       dispatch_id_i,
+
+  output job_id_t       job_id_o,
+  input  dma_req_t      job_req_i,
+  input  logic          job_stop_i,
+  input  logic          job_abort_i,
+
+  input  logic          beat_valid_i,
+  output logic          beat_ready_o,
+  input  dma_wr_beat_t  beat_i,
+
+  output logic          wr_req_valid_o,
+  input  logic          wr_req_ready_i,
+  output dma_req_t      wr_req_o,
+  output logic          wr_beat_valid_o,
+  input  logic          wr_beat_ready_i,
+  output dma_wr_beat_t  wr_beat_o,
+  input  logic          wr_done_valid_i,
+  output logic          wr_done_ready_o,
+  input  status_e       wr_done_status_i,
+
+  output logic          wb_start_valid_o,
+  output job_id_t       wb_start_id_o,
+
+  output enc_report_t   report_o,
+  output logic          finish_o,
+  output job_id_t       finish_id_o
+);
+
+  typedef enum logic [2:0] {
+    WR_IDLE,
+    WR_REQ,
+    WR_DATA,
+    WR_RESP,
+    WR_DROP
+  } state_e;
+
+  state_e    state_q;
+  dma_req_t  req_q;
+  logic      first_q;
+  logic      id_valid;
+  logic      id_ready;
+  logic      id_pop;
+  logic      beat_fire;
+
+  pcp_fifo #(
+    .data_t (job_id_t),
+    .DEPTH  (JOB_SLOTS)
+  ) u_ids (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (dispatch_i),
+    .in_ready_o  (id_ready),
+    .in_data_i   (dispatch_id_i),
+    .out_valid_o (id_valid),
+    .out_ready_i (id_pop),
+    .out_data_o  (job_id_o),
+    .count_o     ()
+  );
+
+  // a failed or aborted job's beats are dropped, but once the request is out its beats must follow
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= WR_IDLE;
+      req_q   <= '0;
+      first_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        WR_IDLE: begin
+          if (id_valid && beat_valid_i) begin
+            if (job_stop_i || job_abort_i) begin
+              state_q <= WR_DROP;
+            end else begin
+              state_q <= WR_REQ;
+              req_q   <= job_req_i;
+            end
+          end
+        end
+        WR_REQ: begin
+          if (wr_req_ready_i) begin
+            state_q <= WR_DATA;
+            first_q <= 1'b1;
+          end
+        end
+        WR_DATA: begin
+          if (beat_fire) begin
+            first_q <= 1'b0;
+            if (beat_i.last) begin
+              state_q <= WR_RESP;
+            end
+          end
+        end
+        WR_RESP: begin
+          if (wr_done_valid_i) begin
+            state_q <= WR_IDLE;
+          end
+        end
+        WR_DROP: begin
+          if (beat_valid_i && beat_i.last) begin
+            state_q <= WR_IDLE;
+          end
+        end
+        default: state_q <= WR_IDLE;
+      endcase
+    end
+  end
+
+  assign wr_req_valid_o  = (state_q == WR_REQ);
+  assign wr_req_o        = req_q;
+  assign wr_beat_valid_o = (state_q == WR_DATA) && beat_valid_i;
+  assign wr_beat_o       = beat_i;
+  assign beat_fire       = wr_beat_valid_o && wr_beat_ready_i;
+  assign beat_ready_o    = beat_fire || (state_q == WR_DROP);
+  assign wr_done_ready_o = (state_q == WR_RESP);
+
+  // write-back begins with the first beat unless the job was stopped first
+  assign wb_start_valid_o = beat_fire && first_q && !job_stop_i && !job_abort_i;
+  assign wb_start_id_o    = job_id_o;
+
+  assign finish_o    = ((state_q == WR_RESP) && wr_done_valid_i)
+                    || ((state_q == WR_DROP) && beat_valid_i && beat_i.last);
+  assign finish_id_o = job_id_o;
+  assign id_pop      = finish_o;
+
+  assign report_o = '{valid: (state_q == WR_RESP) && wr_done_valid_i && (wr_done_status_i != ST_OK),
+                      id: job_id_o,
+                      status: wr_done_status_i};
+
+  `PCP_ASSERT(dispatch_room_a, !dispatch_i || id_ready, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(wr_req_hs_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(wr_beat_hs_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
+  `PCP_ASSERT(done_when_waiting_a, !wr_done_valid_i || (state_q == WR_RESP), clk_i, rst_ni)
+  `PCP_ASSERT(done_status_a,
+              !wr_done_valid_i || wr_done_status_i inside {ST_OK, ST_DMA_ERROR, ST_SG_ERROR},
+              clk_i, rst_ni)
+  `PCP_ASSERT(job_present_a, (state_q == WR_IDLE) || id_valid, clk_i, rst_ni)
+  `PCP_ASSERT(first_beat_starts_a, (state_q == WR_REQ && wr_req_ready_i) |=> first_q, clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(wr_done_valid_known_a, wr_done_valid_i, clk_i, rst_ni)
+
+endmodule
