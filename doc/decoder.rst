@@ -247,10 +247,22 @@ An abort ends the named job in whichever of the stages before write-back it
 is in, once its outstanding DMA bursts have drained, and the job continues
 through the remaining stages as a failed job.
 
+In adaptive mode a job can need the core again after its first select. While
+a job can still retry, the next job is kept out of the core until the
+selector reports a CRC pass for it or its retry has ended, and the core is
+released after the final attempt.
+
 LLR front end
 -------------
 
 The front end reads E bytes, saturates them, and inserts the values of the
-removed positions, so the channel buffer holds N channel LLRs. There are two
+removed positions, so the channel buffer holds N channel LLRs.
+
+With ``COMBINE`` the stored byte of every position is added to the channel
+LLR, the sum saturated to [−31, +31], and the sums are written back to the
+combining buffer after every read of the job has returned OKAY. A combining
+read of a job is held until every earlier combining job has received the
+last write response of its write-back or has ended without one, because the
+memory orders no read behind an earlier write. There are two
 channel buffers. A buffer is taken at load and returned at retire, so at most
 two jobs hold buffers between load and retire.

@@ -168,7 +168,7 @@ read as zero, and W1C bits are cleared by writing one.
      - ``CAP``
      - RO
      - build
-     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding built in bit 16, soft combining built in bit 17
+     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17
    * - 0x010
      - ``CTRL``
      - RW
@@ -262,7 +262,10 @@ read as zero, and W1C bits are cleared by writing one.
 
 Unused bits read as zero. ``BASE`` and ``SIZE_LOG2`` writes are ignored while
 the ring's enable bit in ``CTRL`` is set. A ``SIZE_LOG2`` value above 15 is
-stored as 15.
+stored as 15, after the strobes are applied. Writes to CMD, IRQ_STATUS,
+DEC_ABORT and ENC_ABORT act only on bytes whose strobe is set. An abort write
+acts when strobe 0 or 1 is set, and index bytes with a clear strobe are taken
+as zero.
 
 Rings
 -----
@@ -278,14 +281,19 @@ Descriptor rings
 While DEC_EN is set, STOP is clear and DEC_HALT is clear, the block fetches
 the descriptor at DEC_CONS whenever DEC_CONS differs from DEC_PROD and it has
 room for another job. DEC_CONS advances by one once the descriptor's read has
-completed with OKAY. The entry may then be reused by software. The encode ring
+completed with OKAY. The entry may then be reused by software. One read can
+fetch several consecutive descriptors. If it fails, the descriptors delivered
+in full before the error are accepted, and the consumer index stops on the
+first one that was not. The encode ring
 works the same way with ENC_EN and ENC_HALT. The block prefetches up to two
 descriptors per ring ahead of the job being started.
 
 If a descriptor read ends with any response other than OKAY, the ring halts:
 the HALT bit of that ring is set, its error cause is raised, the consumer
 index stays on the failed entry and no record is written for it. Jobs already
-fetched run to completion. Clearing the ring's enable bit clears its HALT bit,
+fetched run to completion. A read that fails after its ring's enable bit was
+cleared raises the cause but does not set HALT. Clearing the ring's enable bit
+clears its HALT bit,
 and setting the enable bit again resumes the fetch at the consumer index.
 
 Completion ring
@@ -449,6 +457,8 @@ does no other memory access. When several checks fail, INVALID is reported.
    * - decode: ``LIST_SIZE`` not 1, 2, 4 or 8
      - INVALID
    * - decode: ``LIST_SIZE`` above 1 with N above 4,096
+     - INVALID
+   * - decode: ``LIST_SIZE`` above 1 with ``LIST_SIZE`` · N above N_MAX
      - INVALID
    * - decode: ``ADAPTIVE`` with C of 0, or with ``LIST_SIZE`` of 1
      - INVALID
@@ -615,8 +625,9 @@ ended. The cycle counters saturate at 2^32 − 1.
 Interrupts
 ----------
 
-``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. Causes
-stay set until software clears them.
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set, and it
+follows both registers one cycle later. Causes stay set until software clears
+them.
 
 .. list-table::
    :header-rows: 1
@@ -646,7 +657,9 @@ completion and write their records. IDLE is set when no job is in flight in
 either engine, no record is waiting to be written and no AXI4 burst is
 outstanding. Clearing STOP resumes the fetch.
 
-A write to DEC_ABORT names a decode job by the ring index at which it was
+A job is in flight from the end of its descriptor read until its record has
+been written, so an abort can name a fetched job that has not started. A
+write to DEC_ABORT names a decode job by the ring index at which it was
 fetched. If that job is in flight and has not begun its write-back, it ends
 with status ABORTED as soon as its outstanding bursts have drained, and the
 job behind it continues normally. A write that names no such job has no

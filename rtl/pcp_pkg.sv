@@ -19,6 +19,10 @@ package pcp_pkg;
   localparam bit          LIST_EN    = 1'(`PCP_LIST_EN);
   localparam bit          COMBINE_EN = 1'(`PCP_COMBINE_EN);
 
+  // list decoding and soft combining are accepted only once their datapaths are in the rtl
+  localparam bit LIST_ACCEPTED    = 1'b0;
+  localparam bit COMBINE_ACCEPTED = 1'b0;
+
   localparam int unsigned LANES_LOG2      = $clog2(LANES);
   localparam int unsigned N_MAX           = 1 << N_MAX_LOG2;
   localparam int unsigned N_MIN_LOG2      = 5;
@@ -276,5 +280,52 @@ package pcp_pkg;
   // read latency of a wrapped ram with registered output, and of the codeword port
   localparam int unsigned RAM_RD_LAT = 2;
   localparam int unsigned CW_RD_LAT  = 3;
+
+  // register file interface
+  localparam int unsigned RING_IDX_W  = 16;
+  localparam int unsigned RING_LOG2_W = 4;
+
+  typedef logic [RING_IDX_W-1:0]  ring_idx_t;
+  typedef logic [RING_LOG2_W-1:0] ring_log2_t;
+
+  typedef struct packed {
+    addr_t      base;
+    ring_log2_t size_log2;
+  } ring_cfg_t;
+
+  typedef struct packed {
+    logic      dec_en;
+    logic      enc_en;
+    logic      cpl_en;
+    logic      stop;
+    ring_cfg_t dec_ring;
+    ring_cfg_t enc_ring;
+    ring_cfg_t cpl_ring;
+    ring_idx_t dec_prod;
+    ring_idx_t enc_prod;
+    ring_idx_t cpl_cons;
+  } queue_cfg_t;
+
+  typedef struct packed {
+    logic      valid;
+    ring_idx_t ring_index;
+  } abort_req_t;
+
+  typedef struct packed {
+    logic      idle;
+    logic      dec_halt;
+    logic      enc_halt;
+    logic      cpl_halt;
+    ring_idx_t dec_cons;
+    ring_idx_t enc_cons;
+    ring_idx_t cpl_prod;
+  } queue_status_t;
+
+  typedef struct packed {
+    logic cpl_ring_err;
+    logic enc_ring_err;
+    logic dec_ring_err;
+    logic cpl;
+  } irq_cause_t;
 
 endpackage

@@ -1,0 +1,1743 @@
+`timescale 1ns / 1ps
+
+module pcp_queue_tb;
+  import pcp_pkg::*;
+
+  localparam logic [11:0] R_ID            = 12'h000;
+  localparam logic [11:0] R_VERSION       = 12'h004;
+  localparam logic [11:0] R_CAP           = 12'h008;
+  localparam logic [11:0] R_CTRL          = 12'h010;
+  localparam logic [11:0] R_CMD           = 12'h014;
+  localparam logic [11:0] R_STATUS        = 12'h018;
+  localparam logic [11:0] R_DEC_ABORT     = 12'h020;
+  localparam logic [11:0] R_ENC_ABORT     = 12'h024;
+  localparam logic [11:0] R_IRQ_STATUS    = 12'h030;
+  localparam logic [11:0] R_IRQ_ENABLE    = 12'h034;
+  localparam logic [11:0] R_DEC_RING      = 12'h040;
+  localparam logic [11:0] R_ENC_RING      = 12'h060;
+  localparam logic [11:0] R_CPL_RING      = 12'h080;
+  localparam logic [11:0] R_BASE_LO       = 12'h00;
+  localparam logic [11:0] R_BASE_HI       = 12'h04;
+  localparam logic [11:0] R_SIZE_LOG2     = 12'h08;
+  localparam logic [11:0] R_PROD          = 12'h0C;
+  localparam logic [11:0] R_CONS          = 12'h10;
+
+  localparam logic [31:0] CTRL_DEC_EN     = 32'h01;
+  localparam logic [31:0] CTRL_ENC_EN     = 32'h02;
+  localparam logic [31:0] CTRL_CPL_EN     = 32'h04;
+  localparam logic [31:0] CTRL_STOP       = 32'h10;
+  localparam logic [31:0] CTRL_ALL        = 32'h07;
+
+  localparam logic [31:0] ST_IDLE_BIT     = 32'h1;
+  localparam logic [31:0] ST_DEC_HALT_BIT = 32'h2;
+  localparam logic [31:0] ST_ENC_HALT_BIT = 32'h4;
+  localparam logic [31:0] ST_CPL_HALT_BIT = 32'h8;
+
+  localparam logic [31:0] IRQ_CPL_BIT     = 32'h1;
+  localparam logic [31:0] IRQ_DEC_ERR_BIT = 32'h2;
+  localparam logic [31:0] IRQ_ENC_ERR_BIT = 32'h4;
+  localparam logic [31:0] IRQ_CPL_ERR_BIT = 32'h8;
+
+  localparam int DEC = 0;
+  localparam int ENC = 1;
+  localparam int unsigned SCENARIO_CYCLES = 400000;
+
+  // clock, reset and random numbers
+  logic        clk;
+  logic        rst_ni;
+  logic        rst_n;
+  longint      cycle;
+  int unsigned rng_state;
+  int          errors;
+  int          passed;
+  int          failed;
+  int          scenario_errors;
+  longint      scenario_start;
+  longint      scenario_limit;
+  string       scenario_name;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int urange(input int lo, input int hi);
+    if (hi <= lo) return lo;
+    return lo + int'(rnd() % (hi - lo + 1));
+  endfunction
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors < 60) $display("FAIL %0d [%s]: %s", cycle, scenario_name, what);
+  endfunction
+
+  function automatic void expect_eq(input longint got, input longint want, input string what);
+    if (got != want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));
+  endfunction
+
+  // dut
+  logic          awvalid;
+  logic          awready;
+  logic [11:0]   awaddr;
+  logic          wvalid;
+  logic          wready;
+  logic [31:0]   wdata;
+  logic [3:0]    wstrb;
+  logic          bvalid;
+  logic          bready;
+  logic [1:0]    bresp;
+  logic          arvalid;
+  logic          arready;
+  logic [11:0]   araddr;
+  logic          rvalid;
+  logic          rready;
+  logic [31:0]   rdata;
+  logic [1:0]    rresp;
+
+  queue_cfg_t    queue_cfg;
+  queue_status_t queue_status;
+  logic          profile_flush;
+  abort_req_t    dec_abort_req;
+  abort_req_t    enc_abort_req;
+  irq_cause_t    irq_set;
+  irq_cause_t    irq_clear;
+  irq_cause_t    irq_enable;
+  irq_cause_t    irq_status;
+  logic          irq;
+
+  logic                 dec_job_valid;
+  logic                 dec_job_ready;
+  dec_token_t           dec_job;
+  logic                 dec_done_valid;
+  logic                 dec_done_ready;
+  dec_token_t           dec_done;
+  logic [JOB_SLOTS-1:0] dec_abort;
+  logic                 dec_wb_valid;
+  job_id_t              dec_wb_id;
+  retire_t              retire;
+  logic                 enc_job_valid;
+  logic                 enc_job_ready;
+  enc_token_t           enc_job;
+  logic                 enc_done_valid;
+  logic                 enc_done_ready;
+  enc_done_t            enc_done;
+  logic [JOB_SLOTS-1:0] enc_abort;
+  logic                 enc_wb_valid;
+  job_id_t              enc_wb_id;
+
+  logic                 rd_req_valid;
+  logic                 rd_req_ready;
+  dma_req_t             rd_req;
+  logic                 rd_cancel;
+  logic                 rd_beat_valid;
+  logic                 rd_beat_ready;
+  dma_rd_beat_t         rd_beat;
+  logic                 wr_req_valid;
+  logic                 wr_req_ready;
+  dma_req_t             wr_req;
+  logic                 wr_beat_valid;
+  logic                 wr_beat_ready;
+  dma_wr_beat_t         wr_beat;
+  logic                 wr_done_valid;
+  logic                 wr_done_ready;
+  status_e              wr_done_status;
+  logic                 dma_idle;
+
+  pcp_reset_sync u_reset_sync (
+    .clk_i  (clk),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  pcp_regs u_regs (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .s_axil_awvalid_i (awvalid),
+    .s_axil_awready_o (awready),
+    .s_axil_awaddr_i  (awaddr),
+    .s_axil_wvalid_i  (wvalid),
+    .s_axil_wready_o  (wready),
+    .s_axil_wdata_i   (wdata),
+    .s_axil_wstrb_i   (wstrb),
+    .s_axil_bvalid_o  (bvalid),
+    .s_axil_bready_i  (bready),
+    .s_axil_bresp_o   (bresp),
+    .s_axil_arvalid_i (arvalid),
+    .s_axil_arready_o (arready),
+    .s_axil_araddr_i  (araddr),
+    .s_axil_rvalid_o  (rvalid),
+    .s_axil_rready_i  (rready),
+    .s_axil_rdata_o   (rdata),
+    .s_axil_rresp_o   (rresp),
+    .cfg_o            (queue_cfg),
+    .status_i         (queue_status),
+    .profile_flush_o  (profile_flush),
+    .dec_abort_o      (dec_abort_req),
+    .enc_abort_o      (enc_abort_req),
+    .irq_status_i     (irq_status),
+    .irq_enable_o     (irq_enable),
+    .irq_clear_o      (irq_clear)
+  );
+
+  pcp_queue u_queue (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .cfg_i                (queue_cfg),
+    .status_o             (queue_status),
+    .dec_abort_req_i      (dec_abort_req),
+    .enc_abort_req_i      (enc_abort_req),
+    .irq_set_o            (irq_set),
+    .dec_job_valid_o      (dec_job_valid),
+    .dec_job_ready_i      (dec_job_ready),
+    .dec_job_o            (dec_job),
+    .dec_done_valid_i     (dec_done_valid),
+    .dec_done_ready_o     (dec_done_ready),
+    .dec_done_i           (dec_done),
+    .dec_abort_o          (dec_abort),
+    .dec_wb_start_valid_i (dec_wb_valid),
+    .dec_wb_start_id_i    (dec_wb_id),
+    .retire_o             (retire),
+    .enc_job_valid_o      (enc_job_valid),
+    .enc_job_ready_i      (enc_job_ready),
+    .enc_job_o            (enc_job),
+    .enc_done_valid_i     (enc_done_valid),
+    .enc_done_ready_o     (enc_done_ready),
+    .enc_done_i           (enc_done),
+    .enc_abort_o          (enc_abort),
+    .enc_wb_start_valid_i (enc_wb_valid),
+    .enc_wb_start_id_i    (enc_wb_id),
+    .rd_req_valid_o       (rd_req_valid),
+    .rd_req_ready_i       (rd_req_ready),
+    .rd_req_o             (rd_req),
+    .rd_cancel_o          (rd_cancel),
+    .rd_beat_valid_i      (rd_beat_valid),
+    .rd_beat_ready_o      (rd_beat_ready),
+    .rd_beat_i            (rd_beat),
+    .wr_req_valid_o       (wr_req_valid),
+    .wr_req_ready_i       (wr_req_ready),
+    .wr_req_o             (wr_req),
+    .wr_beat_valid_o      (wr_beat_valid),
+    .wr_beat_ready_i      (wr_beat_ready),
+    .wr_beat_o            (wr_beat),
+    .wr_done_valid_i      (wr_done_valid),
+    .wr_done_ready_o      (wr_done_ready),
+    .wr_done_status_i     (wr_done_status),
+    .dma_idle_i           (dma_idle)
+  );
+
+  pcp_irq u_irq (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .set_i    (irq_set),
+    .clear_i  (irq_clear),
+    .enable_i (irq_enable),
+    .status_o (irq_status),
+    .irq_o    (irq)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // register port master
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input int order = -1);
+    bit aw_done;
+    bit w_done;
+    int gap;
+    if (order < 0) order = urange(0, 2);
+    gap = urange(0, 3);
+    aw_done = 0;
+    w_done  = 0;
+    awaddr  <= addr;
+    wdata   <= data;
+    wstrb   <= strb;
+    if (order != 2) awvalid <= 1'b1;
+    if (order != 1) wvalid <= 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) begin
+        aw_done = 1;
+        awvalid <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_done = 1;
+        wvalid <= 1'b0;
+      end
+      if (order == 1 && aw_done && !w_done && !wvalid) begin
+        repeat (gap) @(posedge clk);
+        wvalid <= 1'b1;
+      end
+      if (order == 2 && w_done && !aw_done && !awvalid) begin
+        repeat (gap) @(posedge clk);
+        awvalid <= 1'b1;
+      end
+    end
+    repeat (urange(0, 2)) @(posedge clk);
+    bready <= 1'b1;
+    do @(posedge clk); while (!(bvalid && bready));
+    bready <= 1'b0;
+    expect_eq(bresp, 0, $sformatf("bresp at %03h", addr));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    araddr  <= addr;
+    arvalid <= 1'b1;
+    do @(posedge clk); while (!(arvalid && arready));
+    arvalid <= 1'b0;
+    repeat (urange(0, 2)) @(posedge clk);
+    rready <= 1'b1;
+    do @(posedge clk); while (!(rvalid && rready));
+    rready <= 1'b0;
+    data = rdata;
+    expect_eq(rresp, 0, $sformatf("rresp at %03h", addr));
+  endtask
+
+  task automatic reg_expect(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    reg_read(addr, value);
+    expect_eq(value, want, what);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // memory, rings and expected jobs
+
+  typedef struct {
+    desc_t     desc;
+    ring_idx_t index;
+    status_e   status;
+  } exp_job_t;
+
+  typedef struct {
+    longint  cycle;
+    cpl_t    record;
+    retire_t retire;
+    int      ring;
+    job_id_t id;
+  } done_event_t;
+
+  logic [7:0]  mem [addr_t];
+  bit          rd_error_at [addr_t];
+  addr_t       ring_base [3];
+  int          ring_log2 [3];
+  ring_idx_t   sw_prod [2];
+  ring_idx_t   sw_cpl_cons;
+  ring_idx_t   exp_cpl_prod;
+  exp_job_t    exp_jobs [2][$];
+  done_event_t done_log [2][$];
+  retire_t     exp_retire [$];
+  int          submitted;
+  int          records;
+  int          records_of [2];
+  int          retires;
+  int          seq;
+  int          ties;
+
+  function automatic status_e spec_status(input desc_t d, input int ring);
+    int  n_log2 = int'(d.n_log2);
+    int  n;
+    int  k = int'(d.k_len);
+    int  e = int'(d.e_len);
+    int  c = int'(d.crc_len);
+    int  l = int'(d.list_size);
+    bit  bad = 0;
+    bit  refused = 0;
+    logic [15:0] flags = d.flags;
+    n = (n_log2 <= 16) ? (1 << n_log2) : 0;
+    if (n_log2 < 5 || n_log2 > int'(N_MAX_LOG2)) bad = 1;
+    if (k == 0 || k > n) bad = 1;
+    if (e < k || e > n) bad = 1;
+    if (c > 24 || c >= k) bad = 1;
+    if (flags[15:7] != 0) bad = 1;
+    if (ring == DEC) begin
+      if (!(l == 1 || l == 2 || l == 4 || l == 8)) bad = 1;
+      if (l > 1 && n > 4096) bad = 1;
+      if (l > 1 && l * n > int'(N_MAX)) bad = 1;
+      if (flags[0] && (c == 0 || l == 1)) bad = 1;
+      // list decoding and soft combining are not in this build's datapath
+      if (l > 1 || flags[0] || flags[2]) refused = 1;
+    end else begin
+      if ((flags & 16'h0047) != 0) bad = 1;
+    end
+    if (bad) return ST_INVALID;
+    if (refused) return ST_UNSUPPORTED;
+    return ST_OK;
+  endfunction
+
+  function automatic desc_t random_desc(input int ring, input int invalid_percent);
+    desc_t d;
+    int    n_log2;
+    int    n;
+    int    k;
+    d               = '0;
+    seq++;
+    d.tag           = {ring[0], 7'(rnd()), 24'(seq)};
+    n_log2          = urange(5, int'(N_MAX_LOG2));
+    n               = 1 << n_log2;
+    k               = urange(1, n);
+    d.n_log2        = 8'(n_log2);
+    d.k_len         = 16'(k);
+    d.e_len         = 16'(urange(k, n));
+    d.crc_len       = 8'(urange(0, (k - 1 < 24) ? k - 1 : 24));
+    d.list_size     = 8'd1;
+    d.flags         = (ring == DEC) ? desc_flags_t'(16'(rnd()) & 16'h007A)
+                                    : desc_flags_t'(16'(rnd()) & 16'h0038);
+    d.profile_id    = 16'(rnd());
+    d.crc_poly      = rnd();
+    d.crc_init      = rnd();
+    d.mask_addr     = {rnd(), rnd()};
+    d.in_addr       = {rnd(), rnd()};
+    d.out_addr      = {rnd(), rnd()};
+    d.comb_addr     = {rnd(), rnd()};
+    d.reserved_0d   = 8'(rnd());
+    d.reserved_38   = {rnd(), rnd()};
+    if (urange(1, 100) <= invalid_percent) begin
+      unique case (urange(0, 8))
+        0: d.n_log2 = 8'(urange(0, 4));
+        1: d.n_log2 = 8'(urange(int'(N_MAX_LOG2) + 1, 255));
+        2: d.k_len = '0;
+        3: d.e_len = d.k_len - 1'b1;
+        4: d.crc_len = 8'(urange(25, 255));
+        5: d.flags = desc_flags_t'(16'(d.flags) | (16'h0080 << urange(0, 8)));
+        6: d.list_size = 8'(urange(2, 8));
+        7: d.flags.adaptive = 1'b1;
+        default: d.flags.combine = 1'b1;
+      endcase
+    end
+    return d;
+  endfunction
+
+  function automatic job_t desc_job(input desc_t d);
+    job_t j;
+    j            = '0;
+    j.tag        = d.tag;
+    j.n_log2     = d.n_log2[3:0];
+    j.k_len      = d.k_len;
+    j.e_len      = d.e_len;
+    j.crc_len    = d.crc_len[4:0];
+    j.crc_poly   = d.crc_poly[23:0];
+    j.crc_init   = d.crc_init[23:0];
+    j.flags      = d.flags;
+    j.list_size  = d.list_size[3:0];
+    j.profile_id = d.profile_id;
+    j.mask_addr  = d.mask_addr;
+    j.in_addr    = d.in_addr;
+    j.out_addr   = d.out_addr;
+    j.comb_addr  = d.comb_addr;
+    return j;
+  endfunction
+
+  function automatic addr_t ring_slot_addr(input int ring, input ring_idx_t index, input int bytes);
+    int unsigned mask = (1 << ring_log2[ring]) - 1;
+    return ring_base[ring] + addr_t'((int'(index) & mask) * bytes);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // descriptor read client
+
+  bit desc_busy;
+  int rd_req_delay_max;
+  int rd_beat_gap_max;
+  int rd_requests;
+  int rd_two_desc;
+
+  initial begin : desc_dma
+    dma_req_t req;
+    addr_t    beat_addr;
+    bit       error_seen;
+    int       gap;
+    rd_req_ready  = 1'b0;
+    rd_beat_valid = 1'b0;
+    rd_beat       = '0;
+    desc_busy     = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !rd_req_valid) continue;
+      repeat (urange(0, rd_req_delay_max)) @(posedge clk);
+      rd_req_ready <= 1'b1;
+      do @(posedge clk); while (!(rd_req_valid && rd_req_ready));
+      rd_req_ready <= 1'b0;
+      req = rd_req;
+      desc_busy = 1;
+      rd_requests++;
+      if (req.len == 32'(2 * DESC_BYTES)) rd_two_desc++;
+      if (req.sg || req.addr[5:0] != 0 || !(req.len == 64 || req.len == 128)) begin
+        fail($sformatf("descriptor request addr %0h len %0d sg %0d", req.addr, req.len, req.sg));
+      end
+      error_seen = 0;
+      for (int b = 0; b < int'(req.len) / 16 && !error_seen; b++) begin
+        beat_addr = req.addr + addr_t'(16 * b);
+        // valid drops only for a gap, so no beat sees two assignments in one step
+        gap = urange(0, rd_beat_gap_max);
+        if (gap > 0) begin
+          rd_beat_valid <= 1'b0;
+          repeat (gap) @(posedge clk);
+        end
+        rd_beat_valid <= 1'b1;
+        if (rd_error_at.exists({beat_addr[63:6], 6'b0})) begin
+          error_seen = 1;
+          rd_beat <= '{data: '0, bytes: 5'd0, last: 1'b1, status: ST_DMA_ERROR};
+        end else begin
+          beat_t data;
+          for (int i = 0; i < 16; i++) begin
+            data[8*i+:8] = mem.exists(beat_addr + addr_t'(i)) ? mem[beat_addr + addr_t'(i)] : 8'hA5;
+          end
+          rd_beat <= '{data: data, bytes: 5'd16, last: (b == int'(req.len) / 16 - 1),
+                       status: ST_OK};
+        end
+        do @(posedge clk); while (!(rd_beat_valid && rd_beat_ready));
+      end
+      rd_beat_valid <= 1'b0;
+      desc_busy = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // completion record client
+
+  bit [JOB_SLOTS-1:0]   ids_in_use [2];
+  ring_idx_t            id_index [2][JOB_SLOTS];
+  logic [JOB_SLOTS-1:0] abort_barred [2];
+  bit       cpl_busy;
+  int       wr_delay_max;
+  int       cpl_fail_at;
+  int       cpl_writes;
+  bit       cpl_retry_pending;
+  addr_t    cpl_failed_addr;
+  cpl_t     cpl_failed_record;
+
+  initial begin : cpl_dma
+    dma_req_t req;
+    cpl_t     record;
+    status_e  status;
+    int       gap;
+    wr_req_ready   = 1'b0;
+    wr_beat_ready  = 1'b0;
+    wr_done_valid  = 1'b0;
+    wr_done_status = ST_OK;
+    cpl_busy       = 0;
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !wr_req_valid) continue;
+      repeat (urange(0, wr_delay_max)) @(posedge clk);
+      wr_req_ready <= 1'b1;
+      do @(posedge clk); while (!(wr_req_valid && wr_req_ready));
+      wr_req_ready <= 1'b0;
+      req = wr_req;
+      cpl_busy = 1;
+      for (int b = 0; b < 2; b++) begin
+        gap = urange(0, wr_delay_max);
+        if (gap > 0) begin
+          wr_beat_ready <= 1'b0;
+          repeat (gap) @(posedge clk);
+        end
+        wr_beat_ready <= 1'b1;
+        do @(posedge clk); while (!(wr_beat_valid && wr_beat_ready));
+        record[128*b+:128] = wr_beat.data;
+        expect_eq(wr_beat.last, b, "record beat last flag");
+      end
+      wr_beat_ready <= 1'b0;
+      cpl_writes++;
+      status = (cpl_writes == cpl_fail_at) ? ST_DMA_ERROR : ST_OK;
+      repeat (urange(0, wr_delay_max)) @(posedge clk);
+      wr_done_valid  <= 1'b1;
+      wr_done_status <= status;
+      do @(posedge clk); while (!(wr_done_valid && wr_done_ready));
+      wr_done_valid <= 1'b0;
+      cpl_busy = 0;
+      check_record(req, record, status);
+    end
+  end
+
+  function automatic void check_record(input dma_req_t req, input cpl_t record, input status_e status);
+    done_event_t ev;
+    int          ring;
+    int unsigned size = 1 << ring_log2[2];
+    if (req.len != 32 || req.sg) fail($sformatf("record request len %0d sg %0d", req.len, req.sg));
+    expect_eq(req.addr, ring_slot_addr(2, exp_cpl_prod, 32), "record address");
+    if (int'(ring_idx_t'(exp_cpl_prod - sw_cpl_cons)) >= int'(size)) begin
+      fail($sformatf("record %0d written into a full ring (cons %0d)", exp_cpl_prod, sw_cpl_cons));
+    end
+    if (cpl_retry_pending) begin
+      expect_eq(req.addr, cpl_failed_addr, "retried record address");
+      if (record != cpl_failed_record) fail("retried record differs");
+    end
+    if (status != ST_OK) begin
+      cpl_retry_pending = 1;
+      cpl_failed_addr   = req.addr;
+      cpl_failed_record = record;
+      return;
+    end
+    cpl_retry_pending = 0;
+    if (done_log[DEC].size() == 0 && done_log[ENC].size() == 0) begin
+      fail("record written with no finished job");
+      return;
+    end
+    if (done_log[ENC].size() == 0) ring = DEC;
+    else if (done_log[DEC].size() == 0) ring = ENC;
+    else ring = (done_log[ENC][0].cycle < done_log[DEC][0].cycle) ? ENC : DEC;
+    if (done_log[DEC].size() != 0 && done_log[ENC].size() != 0 &&
+        done_log[ENC][0].cycle == done_log[DEC][0].cycle) begin
+      ties++;
+    end
+    ev = done_log[ring].pop_front();
+    if (record != ev.record) begin
+      fail($sformatf("record %0d: got %064h, expected %064h", exp_cpl_prod, record, ev.record));
+    end
+    ids_in_use[ring][ev.id] = 1'b0;
+    exp_cpl_prod++;
+    records++;
+    records_of[ring]++;
+    if (ring == DEC) exp_retire.push_back(ev.retire);
+  endfunction
+
+  bit dma_hold_busy;
+  assign dma_idle = !desc_busy && !cpl_busy && !rd_req_valid && !wr_req_valid && !dma_hold_busy;
+
+  // ---------------------------------------------------------------------------------------
+  // engines
+
+  typedef struct {
+    job_t    job;
+    status_e status;
+  } engine_token_t;
+
+  engine_token_t engine_in [2][$];
+  bit            engine_hold [2];
+  bit            engine_wb_now [2];
+  int            engine_delay_max [2];
+  int            engine_aborted [2];
+  int            engine_wb_count [2];
+  bit            engine_busy [2];
+
+  function automatic void accept_token(input int ring, input job_t job, input status_e status);
+    exp_job_t exp;
+    if (exp_jobs[ring].size() == 0) begin
+      fail($sformatf("ring %0d: unexpected token %0h", ring, job.tag));
+      return;
+    end
+    exp = exp_jobs[ring].pop_front();
+    if (job.ring_index != exp.index) begin
+      fail($sformatf("ring %0d: token ring index %0d, expected %0d", ring, job.ring_index, exp.index));
+    end
+    begin
+      job_t want = desc_job(exp.desc);
+      job_t got  = job;
+      want.id         = '0;
+      want.ring_index = '0;
+      got.id          = '0;
+      got.ring_index  = '0;
+      if (got != want) fail($sformatf("ring %0d: token %0h fields differ", ring, exp.desc.tag));
+    end
+    expect_eq(status, exp.status, $sformatf("ring %0d token %0h status", ring, exp.desc.tag));
+    if (ids_in_use[ring][job.id]) fail($sformatf("ring %0d: job id %0d reused in flight", ring, job.id));
+    ids_in_use[ring][job.id] = 1'b1;
+    id_index[ring][job.id]   = job.ring_index;
+    abort_barred[ring][job.id] = 1'b0;
+    engine_in[ring].push_back('{job: job, status: status});
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && dec_job_valid && dec_job_ready) accept_token(DEC, dec_job.job, dec_job.status);
+    if (rst_n && enc_job_valid && enc_job_ready) accept_token(ENC, enc_job.job, enc_job.status);
+    dec_job_ready <= (engine_in[DEC].size() < 2) && (urange(0, 3) != 0);
+    enc_job_ready <= (engine_in[ENC].size() < 2) && (urange(0, 3) != 0);
+  end
+
+  function automatic logic abort_bit(input int ring, input job_id_t id);
+    return (ring == DEC) ? dec_abort[id] : enc_abort[id];
+  endfunction
+
+  task automatic engine_run(input int ring);
+    engine_token_t tok;
+    status_e       status;
+    bit            aborted;
+    bit            wb;
+    int            delay;
+    int            wb_at;
+    int            c;
+    done_event_t   ev;
+    dec_token_t    dec_out;
+    enc_done_t     enc_out;
+    forever begin
+      @(posedge clk);
+      if (engine_in[ring].size() == 0) continue;
+      tok = engine_in[ring].pop_front();
+      engine_busy[ring] = 1;
+      aborted = 0;
+      wb      = 0;
+      delay   = urange(0, engine_delay_max[ring]);
+      wb_at   = urange(0, delay);
+      c       = 0;
+      while (1) begin
+        if (abort_bit(ring, tok.job.id) && !wb) begin
+          aborted = 1;
+          break;
+        end
+        if (!wb && tok.status == ST_OK && ((!engine_hold[ring] && c >= wb_at) || engine_wb_now[ring])) begin
+          engine_wb_now[ring] = 0;
+          wb = 1;
+          engine_wb_count[ring]++;
+          if (ring == DEC) begin
+            dec_wb_valid <= 1'b1;
+            dec_wb_id    <= tok.job.id;
+          end else begin
+            enc_wb_valid <= 1'b1;
+            enc_wb_id    <= tok.job.id;
+          end
+          @(posedge clk);
+          if (ring == DEC) dec_wb_valid <= 1'b0;
+          else enc_wb_valid <= 1'b0;
+        end
+        if (!engine_hold[ring] && c >= delay) break;
+        c++;
+        @(posedge clk);
+      end
+      status = (tok.status != ST_OK) ? tok.status : aborted ? ST_ABORTED : ST_OK;
+      if (status == ST_ABORTED) engine_aborted[ring]++;
+
+      ev.cycle  = cycle;
+      ev.ring   = ring;
+      ev.id     = tok.job.id;
+      ev.record = '0;
+      ev.retire = '0;
+      ev.record.tag        = tok.job.tag;
+      ev.record.status     = status;
+      ev.record.ring_index = tok.job.ring_index;
+      if (ring == DEC) begin
+        dec_out                = '0;
+        dec_out.job            = tok.job;
+        dec_out.status         = status;
+        dec_out.prof.pinned    = 4'(rnd());
+        dec_out.buf_valid      = 1'(rnd());
+        dec_out.buf_id         = 1'(rnd());
+        dec_out.crc_ok         = 1'(rnd());
+        dec_out.comb_undefined = 1'(rnd());
+        dec_out.list_used      = 4'(urange(0, 8));
+        dec_out.attempts       = 4'(urange(0, 2));
+        dec_out.decode_cycles  = rnd();
+        dec_out.select_cycles  = rnd();
+        ev.record.job_type       = JOB_DECODE;
+        ev.record.crc_ok         = dec_out.crc_ok && status == ST_OK && tok.job.crc_len != 0;
+        ev.record.comb_undefined = dec_out.comb_undefined;
+        ev.record.list_used      = 8'(dec_out.list_used);
+        ev.record.attempts       = 8'(dec_out.attempts);
+        ev.record.cycles         = dec_out.decode_cycles;
+        ev.record.select_cycles  = dec_out.select_cycles;
+        ev.retire.valid          = 1'b1;
+        ev.retire.slots          = dec_out.prof.pinned;
+        ev.retire.buf_valid      = dec_out.buf_valid;
+        ev.retire.buf_id         = dec_out.buf_id;
+        done_log[DEC].push_back(ev);
+        dec_done       <= dec_out;
+        dec_done_valid <= 1'b1;
+        do @(posedge clk); while (!(dec_done_valid && dec_done_ready));
+        dec_done_valid <= 1'b0;
+      end else begin
+        enc_out        = '0;
+        enc_out.job    = tok.job;
+        enc_out.status = status;
+        enc_out.cycles = rnd();
+        ev.record.job_type = JOB_ENCODE;
+        ev.record.cycles   = enc_out.cycles;
+        done_log[ENC].push_back(ev);
+        enc_done       <= enc_out;
+        enc_done_valid <= 1'b1;
+        do @(posedge clk); while (!(enc_done_valid && enc_done_ready));
+        enc_done_valid <= 1'b0;
+      end
+      engine_busy[ring] = 0;
+    end
+  endtask
+
+  initial begin
+    dec_done_valid = 1'b0;
+    dec_done       = '0;
+    dec_wb_valid   = 1'b0;
+    dec_wb_id      = '0;
+    enc_done_valid = 1'b0;
+    enc_done       = '0;
+    enc_wb_valid   = 1'b0;
+    enc_wb_id      = '0;
+    fork
+      engine_run(DEC);
+      engine_run(ENC);
+    join_none
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // monitors
+
+  int         flush_pulses;
+  int         set_clear_meets;
+  irq_cause_t irq_model;
+  longint     retire_due [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_model = '0;
+    end else begin
+      if (profile_flush) flush_pulses++;
+      if (|(irq_set & irq_clear)) set_clear_meets++;
+      if (irq_status != irq_model) fail($sformatf("irq status %0h, model %0h", irq_status, irq_model));
+      irq_model = (irq_model & ~irq_clear) | irq_set;
+
+      // one retire per decode record, right after it
+      if (retire.valid) begin
+        retires++;
+        if (exp_retire.size() == 0) begin
+          fail("retire without a decode record");
+        end else begin
+          retire_t want;
+          want = exp_retire.pop_front();
+          if (retire != want) fail($sformatf("retire %0h, expected %0h", retire, want));
+          void'(retire_due.pop_front());
+        end
+      end
+      while (retire_due.size() < exp_retire.size()) retire_due.push_back(cycle + 3);
+      if (retire_due.size() > 0 && cycle > retire_due[0]) begin
+        fail("retire missing after a decode record");
+        void'(retire_due.pop_front());
+        void'(exp_retire.pop_front());
+      end
+    end
+  end
+
+  // an abort meeting the named job's write-back start leaves the job alone
+  int                   abort_wb_meets;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dec_abort_req.valid && dec_wb_valid && id_index[DEC][dec_wb_id] == dec_abort_req.ring_index) begin
+        abort_wb_meets++;
+        abort_barred[DEC][dec_wb_id] = 1'b1;
+      end
+      if (enc_abort_req.valid && enc_wb_valid && id_index[ENC][enc_wb_id] == enc_abort_req.ring_index) begin
+        abort_wb_meets++;
+        abort_barred[ENC][enc_wb_id] = 1'b1;
+      end
+      if (|(dec_abort & abort_barred[DEC]) || |(enc_abort & abort_barred[ENC])) begin
+        fail("abort set for a job whose write-back began in the same cycle");
+      end
+    end
+  end
+
+  // progress trace
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && cycle % 2000 == 0) begin
+      $display("trace %0d: rst %b fetch %b/%b rdreq %b wrreq %b dec %0d/%b enc %0d/%b records %0d/%0d cfg %h st %h",
+               cycle, rst_n, desc_busy, rd_beat_valid, rd_req_valid, wr_req_valid, engine_in[DEC].size(),
+               engine_busy[DEC], engine_in[ENC].size(), engine_busy[ENC], records, submitted,
+               queue_cfg, queue_status);
+    end
+  end
+
+  // index writes that meet a transfer in progress
+  int        prod_during_fetch;
+  int        cons_during_record;
+  ring_idx_t prod_seen_q [2];
+  ring_idx_t cons_seen_q;
+  always @(posedge clk) begin
+    if (desc_busy && (queue_cfg.dec_prod != prod_seen_q[DEC] || queue_cfg.enc_prod != prod_seen_q[ENC])) begin
+      prod_during_fetch++;
+    end
+    if (cpl_busy && queue_cfg.cpl_cons != cons_seen_q) cons_during_record++;
+    prod_seen_q[DEC] <= queue_cfg.dec_prod;
+    prod_seen_q[ENC] <= queue_cfg.enc_prod;
+    cons_seen_q      <= queue_cfg.cpl_cons;
+  end
+
+  // abort bits seen since the last clear
+  logic [JOB_SLOTS-1:0] abort_seen [2];
+  always @(posedge clk) begin
+    abort_seen[DEC] = abort_seen[DEC] | dec_abort;
+    abort_seen[ENC] = abort_seen[ENC] | enc_abort;
+  end
+
+  // irq_o follows status and enable
+  irq_cause_t status_seen_q;
+  irq_cause_t enable_seen_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (irq) fail("irq_o high in reset");
+    end else begin
+      if ((irq_status == status_seen_q) && (irq_enable == enable_seen_q) &&
+          (irq != |(irq_status & irq_enable))) begin
+        fail("irq_o does not match status and enable");
+      end
+    end
+    status_seen_q <= irq_status;
+    enable_seen_q <= irq_enable;
+  end
+
+  // nothing but ready-low outputs in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (awready || wready || arready || bvalid || rvalid || rd_req_valid || wr_req_valid ||
+          wr_beat_valid || dec_job_valid || enc_job_valid) begin
+        fail("handshake output active in reset");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // software
+
+  task automatic set_ring(input int ring, input int log2, input addr_t base);
+    logic [11:0] block = (ring == DEC) ? R_DEC_RING : (ring == ENC) ? R_ENC_RING : R_CPL_RING;
+    ring_base[ring] = base;
+    ring_log2[ring] = log2;
+    reg_write(block + R_BASE_LO, base[31:0]);
+    reg_write(block + R_BASE_HI, base[63:32]);
+    reg_write(block + R_SIZE_LOG2, 32'(log2));
+  endtask
+
+  task automatic setup_rings(input int dec_log2, input int enc_log2, input int cpl_log2);
+    logic [31:0] value;
+    reg_write(R_CTRL, 32'h0);
+    set_ring(DEC, dec_log2, {32'(urange(0, 3)), rnd() & 32'hFFFF_FFC0});
+    set_ring(ENC, enc_log2, {32'(urange(0, 3)), rnd() & 32'hFFFF_FFC0});
+    set_ring(2, cpl_log2, {32'(urange(0, 3)), rnd() & 32'hFFFF_FFE0});
+    reg_read(R_DEC_RING + R_CONS, value);
+    sw_prod[DEC] = value[15:0];
+    reg_write(R_DEC_RING + R_PROD, value);
+    reg_read(R_ENC_RING + R_CONS, value);
+    sw_prod[ENC] = value[15:0];
+    reg_write(R_ENC_RING + R_PROD, value);
+    reg_read(R_CPL_RING + R_PROD, value);
+    exp_cpl_prod = value[15:0];
+    sw_cpl_cons  = value[15:0];
+    reg_write(R_CPL_RING + R_CONS, value);
+    reg_write(R_CTRL, CTRL_ALL);
+  endtask
+
+  task automatic consume();
+    logic [31:0] value;
+    reg_read(R_CPL_RING + R_PROD, value);
+    sw_cpl_cons = value[15:0];
+    reg_write(R_CPL_RING + R_CONS, value);
+  endtask
+
+  // place descriptors and publish them with one producer write
+  task automatic submit(input int ring, input desc_t descs [$], input bit lazy = 0);
+    logic [31:0] value;
+    logic [11:0] block = (ring == DEC) ? R_DEC_RING : R_ENC_RING;
+    int unsigned size = 1 << ring_log2[ring];
+    forever begin
+      reg_read(block + R_CONS, value);
+      if (int'(ring_idx_t'(sw_prod[ring] - value[15:0])) + descs.size() <= int'(size)) break;
+      if (!lazy || urange(0, 3) == 0) consume();
+      repeat (urange(1, 20)) @(posedge clk);
+    end
+    foreach (descs[i]) begin
+      addr_t a = ring_slot_addr(ring, sw_prod[ring], DESC_BYTES);
+      for (int b = 0; b < DESC_BYTES; b++) mem[a + addr_t'(b)] = descs[i][8*b+:8];
+      exp_jobs[ring].push_back('{desc: descs[i], index: sw_prod[ring],
+                                 status: spec_status(descs[i], ring)});
+      sw_prod[ring]++;
+      submitted++;
+    end
+    reg_write(block + R_PROD, 32'(sw_prod[ring]));
+  endtask
+
+  task automatic submit_one(input int ring, input desc_t d, input bit lazy = 0);
+    desc_t descs [$];
+    descs.push_back(d);
+    submit(ring, descs, lazy);
+  endtask
+
+  task automatic drain(input bit lazy = 0);
+    longint limit = cycle + 200000;
+    while (records < submitted && cycle < limit) begin
+      if (!lazy || urange(0, 7) == 0) consume();
+      repeat (urange(1, 10)) @(posedge clk);
+    end
+    if (records < submitted) fail($sformatf("%0d of %0d records written", records, submitted));
+    consume();
+  endtask
+
+  task automatic wait_idle(input int limit = 5000);
+    logic [31:0] value;
+    longint stop_at = cycle + limit;
+    do begin
+      reg_read(R_STATUS, value);
+    end while (!value[0] && cycle < stop_at);
+    if (!value[0]) fail("IDLE never set");
+  endtask
+
+  task automatic scenario_begin(input string name, input longint limit = SCENARIO_CYCLES);
+    scenario_limit  = limit;
+    scenario_name   = name;
+    scenario_errors = errors;
+    scenario_start  = cycle;
+    $display("-- %s", name);
+  endtask
+
+  task automatic scenario_end();
+    if (cycle - scenario_start > scenario_limit) fail("scenario watchdog");
+    if (exp_jobs[DEC].size() != 0 || exp_jobs[ENC].size() != 0) fail("jobs never dispatched");
+    if (errors == scenario_errors) passed++;
+    else failed++;
+  endtask
+
+  task automatic set_traffic(input int engine_max, input int dma_max);
+    engine_delay_max[DEC] = engine_max;
+    engine_delay_max[ENC] = engine_max;
+    rd_req_delay_max      = dma_max;
+    rd_beat_gap_max       = dma_max / 4;
+    wr_delay_max          = dma_max;
+  endtask
+
+  task automatic do_reset();
+    rst_ni <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_ni <= 1'b1;
+    repeat (3) @(posedge clk);
+    exp_cpl_prod = '0;
+    sw_cpl_cons  = '0;
+    sw_prod[DEC] = '0;
+    sw_prod[ENC] = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // scenarios
+
+  task automatic test_reset_values();
+    logic [31:0] cap;
+    bit          ready_seen [4];
+    scenario_begin("reset values and first access");
+    rst_ni  <= 1'b0;
+    arvalid <= 1'b0;
+    repeat (4) @(posedge clk);
+    // rst_ni rises after this edge; the access must be taken at the third edge after it
+    rst_ni  <= 1'b1;
+    araddr  <= R_ID;
+    arvalid <= 1'b1;
+    for (int e = 1; e <= 3; e++) begin
+      @(posedge clk);
+      ready_seen[e] = arready;
+    end
+    arvalid <= 1'b0;
+    expect_eq({ready_seen[1], ready_seen[2], ready_seen[3]}, 3'b001, "arready at edges 1..3 after reset");
+    rready <= 1'b1;
+    do @(posedge clk); while (!(rvalid && rready));
+    rready <= 1'b0;
+    expect_eq(rdata, 32'h5043_5031, "first read after reset");
+
+    cap = 32'(LANES) | (32'(N_MAX_LOG2) << 8) | ((LIST_EN && LIST_ACCEPTED) ? 32'h3000 : 0) |
+          (32'((LIST_EN && LIST_ACCEPTED)) << 16) | (32'((COMBINE_EN && COMBINE_ACCEPTED)) << 17);
+    reg_expect(R_ID, 32'h5043_5031, "ID");
+    reg_expect(R_VERSION, 32'h0001_0000, "VERSION");
+    reg_expect(R_CAP, cap, "CAP");
+    reg_expect(R_CTRL, 0, "CTRL");
+    reg_expect(R_CMD, 0, "CMD");
+    reg_expect(R_STATUS, ST_IDLE_BIT, "STATUS");
+    reg_expect(R_DEC_ABORT, 0, "DEC_ABORT");
+    reg_expect(R_ENC_ABORT, 0, "ENC_ABORT");
+    reg_expect(R_IRQ_STATUS, 0, "IRQ_STATUS");
+    reg_expect(R_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    for (int r = 0; r < 3; r++) begin
+      logic [11:0] block = (r == 0) ? R_DEC_RING : (r == 1) ? R_ENC_RING : R_CPL_RING;
+      for (int o = 0; o <= 'h10; o += 4) reg_expect(block + 12'(o), 0, $sformatf("ring reg %03h", block + o));
+    end
+    scenario_end();
+  endtask
+
+  task automatic test_access_types();
+    logic [11:0] unmapped [$] = '{12'h00C, 12'h01C, 12'h028, 12'h02C, 12'h038, 12'h03C, 12'h054,
+                                   12'h05C, 12'h074, 12'h07C, 12'h094, 12'h0A0, 12'h400, 12'hFFC};
+    logic [31:0] value;
+    int          pulses;
+    scenario_begin("access types, strobes and unmapped offsets");
+
+    // read-write registers and their masks
+    reg_write(R_CTRL, 32'hFFFF_FFE8);
+    reg_expect(R_CTRL, 32'h0000_0008 & 32'h17, "CTRL unused bits");
+    reg_write(R_CTRL, CTRL_STOP);
+    reg_expect(R_CTRL, CTRL_STOP, "CTRL STOP");
+    reg_write(R_CTRL, 0);
+    reg_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    reg_expect(R_IRQ_ENABLE, 32'hF, "IRQ_ENABLE mask");
+    reg_write(R_IRQ_ENABLE, 0);
+    for (int r = 0; r < 3; r++) begin
+      logic [11:0] block = (r == 0) ? R_DEC_RING : (r == 1) ? R_ENC_RING : R_CPL_RING;
+      logic [31:0] lo_mask = (r == 2) ? 32'hFFFF_FFE0 : 32'hFFFF_FFC0;
+      logic [11:0] index_reg = (r == 2) ? R_CONS : R_PROD;
+      reg_write(block + R_BASE_LO, 32'hDEAD_BEEF);
+      reg_expect(block + R_BASE_LO, 32'hDEAD_BEEF & lo_mask, "BASE_LO low bits");
+      reg_write(block + R_BASE_HI, 32'h1234_5678);
+      reg_expect(block + R_BASE_HI, 32'h1234_5678, "BASE_HI");
+      reg_write(block + R_SIZE_LOG2, 32'd9);
+      reg_expect(block + R_SIZE_LOG2, 32'd9, "SIZE_LOG2");
+      reg_write(block + R_SIZE_LOG2, 32'd16);
+      reg_expect(block + R_SIZE_LOG2, 32'd15, "SIZE_LOG2 above 15");
+      reg_write(block + R_SIZE_LOG2, 32'h0100_0003);
+      reg_expect(block + R_SIZE_LOG2, 32'd15, "SIZE_LOG2 large value");
+      reg_write(block + index_reg, 32'hABCD_1234);
+      reg_expect(block + index_reg, 32'h0000_1234, "index register mask");
+
+      // byte strobes
+      reg_write(block + R_BASE_HI, 32'h0000_0000);
+      for (int b = 0; b < 4; b++) reg_write(block + R_BASE_HI, 32'h1111_1111 * (b + 1), 4'(1 << b));
+      reg_expect(block + R_BASE_HI, 32'h4433_2211, "BASE_HI byte strobes");
+      reg_write(block + R_BASE_HI, 32'hFFFF_FFFF, 4'b0000);
+      reg_expect(block + R_BASE_HI, 32'h4433_2211, "BASE_HI no strobes");
+      reg_write(block + index_reg, 32'h0000_5600, 4'b0010);
+      reg_expect(block + index_reg, 32'h0000_5634, "index byte strobe");
+      reg_write(block + index_reg, 32'h0000_0000);
+      reg_write(block + R_BASE_LO, 0);
+      reg_write(block + R_BASE_HI, 0);
+      reg_write(block + R_SIZE_LOG2, 0);
+    end
+
+    // read-only registers ignore writes
+    reg_write(R_ID, 32'h0);
+    reg_write(R_VERSION, 32'h0);
+    reg_write(R_CAP, 32'h0);
+    reg_write(R_STATUS, 32'hF);
+    reg_write(R_DEC_RING + R_CONS, 32'h55);
+    reg_write(R_ENC_RING + R_CONS, 32'h55);
+    reg_write(R_CPL_RING + R_PROD, 32'h55);
+    reg_expect(R_ID, 32'h5043_5031, "ID after write");
+    reg_expect(R_VERSION, 32'h0001_0000, "VERSION after write");
+    reg_expect(R_STATUS, ST_IDLE_BIT, "STATUS after write");
+    reg_expect(R_DEC_RING + R_CONS, 0, "DEC_CONS after write");
+    reg_expect(R_ENC_RING + R_CONS, 0, "ENC_CONS after write");
+    reg_expect(R_CPL_RING + R_PROD, 0, "CPL_PROD after write");
+
+    // write-only registers read as zero; CMD makes one flush pulse
+    pulses = flush_pulses;
+    reg_write(R_CMD, 32'h1);
+    reg_expect(R_CMD, 0, "CMD reads zero");
+    expect_eq(flush_pulses - pulses, 1, "PROFILE_FLUSH pulses");
+    reg_write(R_CMD, 32'h1, 4'b0000);
+    reg_write(R_CMD, 32'hFFFF_FFFE);
+    expect_eq(flush_pulses - pulses, 1, "PROFILE_FLUSH without bit 0");
+    reg_write(R_DEC_ABORT, 32'h77);
+    reg_write(R_ENC_ABORT, 32'h77);
+    reg_expect(R_DEC_ABORT, 0, "DEC_ABORT reads zero");
+    reg_expect(R_ENC_ABORT, 0, "ENC_ABORT reads zero");
+    expect_eq(dec_abort | enc_abort, 0, "abort of no job");
+
+    // unmapped offsets
+    foreach (unmapped[i]) begin
+      reg_write(unmapped[i], 32'hFFFF_FFFF);
+      reg_expect(unmapped[i], 0, $sformatf("unmapped %03h", unmapped[i]));
+    end
+    reg_expect(R_CTRL, 0, "CTRL after unmapped writes");
+    reg_expect(R_IRQ_ENABLE, 0, "IRQ_ENABLE after unmapped writes");
+    reg_expect(R_IRQ_STATUS, 0, "IRQ_STATUS after unmapped writes");
+
+    // base and size are frozen while the ring is enabled
+    reg_write(R_CTRL, CTRL_ALL);
+    for (int r = 0; r < 3; r++) begin
+      logic [11:0] block = (r == 0) ? R_DEC_RING : (r == 1) ? R_ENC_RING : R_CPL_RING;
+      reg_write(block + R_BASE_LO, 32'hFFFF_FFFF);
+      reg_write(block + R_BASE_HI, 32'hFFFF_FFFF);
+      reg_write(block + R_SIZE_LOG2, 32'h5);
+      reg_expect(block + R_BASE_LO, 0, "BASE_LO while enabled");
+      reg_expect(block + R_BASE_HI, 0, "BASE_HI while enabled");
+      reg_expect(block + R_SIZE_LOG2, 0, "SIZE_LOG2 while enabled");
+    end
+    reg_write(R_CPL_RING + R_CONS, 32'h7);
+    reg_expect(R_CPL_RING + R_CONS, 32'h7, "CPL_CONS while enabled");
+    reg_write(R_CPL_RING + R_CONS, 32'h0);
+    reg_write(R_CTRL, 0);
+
+    // address and data in either order, one at a time
+    for (int order = 0; order < 3; order++) begin
+      reg_write(R_IRQ_ENABLE, 32'(order + 1), 4'hF, order);
+      reg_expect(R_IRQ_ENABLE, 32'(order + 1), $sformatf("write order %0d", order));
+    end
+    reg_write(R_IRQ_ENABLE, 0);
+    reg_read(R_STATUS, value);
+    scenario_end();
+  endtask
+
+  task automatic run_traffic(input int dec_log2, input int enc_log2, input int cpl_log2,
+                             input int dec_jobs, input int enc_jobs, input int invalid_percent,
+                             input bit lazy);
+    int dec_left = dec_jobs;
+    int enc_left = enc_jobs;
+    setup_rings(dec_log2, enc_log2, cpl_log2);
+    while (dec_left > 0 || enc_left > 0) begin
+      int    ring = (enc_left == 0) ? DEC : (dec_left == 0) ? ENC : urange(0, 1);
+      int    count = urange(1, 3);
+      desc_t descs [$];
+      if (ring == DEC && count > dec_left) count = dec_left;
+      if (ring == ENC && count > enc_left) count = enc_left;
+      if (count > (1 << ring_log2[ring])) count = 1 << ring_log2[ring];
+      for (int i = 0; i < count; i++) descs.push_back(random_desc(ring, invalid_percent));
+      submit(ring, descs, lazy);
+      if (ring == DEC) dec_left -= count;
+      else enc_left -= count;
+      if (!lazy || urange(0, 5) == 0) consume();
+    end
+    drain(lazy);
+  endtask
+
+  task automatic test_ring_sizes();
+    int sizes [5][3] = '{'{0, 0, 0}, '{1, 2, 1}, '{2, 1, 3}, '{3, 3, 2}, '{5, 4, 6}};
+    for (int s = 0; s < 5; s++) begin
+      scenario_begin($sformatf("rings of 2^%0d, 2^%0d, 2^%0d entries wrapping",
+                               sizes[s][0], sizes[s][1], sizes[s][2]));
+      set_traffic(urange(0, 40), urange(0, 12));
+      run_traffic(sizes[s][0], sizes[s][1], sizes[s][2],
+                  3 * (1 << sizes[s][0]) + 5, 3 * (1 << sizes[s][1]) + 5, 10, s[0]);
+      scenario_end();
+    end
+  endtask
+
+  task automatic test_cpl_full();
+    logic [31:0] value;
+    logic [31:0] cons;
+    int          earlier;
+    scenario_begin("completion ring full stall and resume");
+    set_traffic(5, 4);
+    setup_rings(3, 3, 2);
+    for (int i = 0; i < 6; i++) submit_one(i % 2, random_desc(i % 2, 0), 1);
+    repeat (600) @(posedge clk);
+    reg_read(R_CPL_RING + R_PROD, value);
+    reg_read(R_CPL_RING + R_CONS, cons);
+    expect_eq(value[15:0] - cons[15:0], 4, "records in a full ring");
+    earlier = records;
+    repeat (300) @(posedge clk);
+    expect_eq(records, earlier, "records while full");
+    if (!(dec_done_valid || enc_done_valid)) fail("no engine stalled on the full ring");
+    drain(0);
+    scenario_end();
+  endtask
+
+  task automatic test_validation();
+    desc_t cases [$];
+    desc_t d;
+    int    n_max = 1 << N_MAX_LOG2;
+    int    ks [6] = '{0, 1, 63, 64, 65, 16'hFFFF};
+    int    es [6] = '{9, 10, 11, 64, 65, 16'hFFFF};
+    int    cs [6] = '{0, 23, 24, 25, 26, 255};
+    int    ls [8] = '{0, 1, 2, 3, 4, 5, 8, 16};
+    int    adaptive_lists [2] = '{1, 4};
+    scenario_begin("descriptor validation");
+    set_traffic(3, 3);
+    setup_rings(4, 4, 5);
+    for (int ring = 0; ring < 2; ring++) begin
+      cases.delete();
+      // n_log2 edges
+      for (int n = 0; n <= 17; n++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'(n);
+        d.k_len = 16'd8;
+        d.e_len = 16'd32;
+        d.crc_len = 8'd0;
+        cases.push_back(d);
+      end
+      d = random_desc(ring, 0);
+      d.n_log2 = 8'd255;
+      cases.push_back(d);
+      // k, e and crc edges at N = 64
+      for (int i = 0; i < 6; i++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'd6;
+        d.k_len = 16'(ks[i]);
+        d.e_len = 16'd64;
+        d.crc_len = 8'd0;
+        cases.push_back(d);
+      end
+      for (int i = 0; i < 6; i++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'd6;
+        d.k_len = 16'd10;
+        d.e_len = 16'(es[i]);
+        d.crc_len = 8'd0;
+        cases.push_back(d);
+      end
+      for (int i = 0; i < 6; i++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'd7;
+        d.k_len = 16'd25;
+        d.e_len = 16'd100;
+        d.crc_len = 8'(cs[i]);
+        cases.push_back(d);
+      end
+      for (int c = 9; c <= 11; c++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'd5;
+        d.k_len = 16'd10;
+        d.e_len = 16'd32;
+        d.crc_len = 8'(c);
+        cases.push_back(d);
+      end
+      // largest code and n_max
+      d = random_desc(ring, 0);
+      d.n_log2 = 8'(N_MAX_LOG2);
+      d.k_len = 16'(n_max);
+      d.e_len = 16'(n_max);
+      d.crc_len = 8'd24;
+      cases.push_back(d);
+      // list sizes, with N at and above 4096
+      for (int i = 0; i < 8; i++) begin
+        for (int n = 12; n <= 13; n++) begin
+          d = random_desc(ring, 0);
+          d.n_log2 = 8'(n);
+          d.k_len = 16'd100;
+          d.e_len = 16'd4096;
+          d.crc_len = 8'd8;
+          d.flags.adaptive = 1'b0;
+          d.list_size = 8'(ls[i]);
+          cases.push_back(d);
+        end
+      end
+      // adaptive with and without crc and list
+      for (int c = 0; c < 2; c++) begin
+        for (int l = 0; l < 2; l++) begin
+          d = random_desc(ring, 0);
+          d.n_log2 = 8'd8;
+          d.k_len = 16'd100;
+          d.e_len = 16'd200;
+          d.crc_len = c ? 8'd16 : 8'd0;
+          d.list_size = 8'(adaptive_lists[l]);
+          d.flags.adaptive = 1'b1;
+          cases.push_back(d);
+        end
+      end
+      // every flag bit alone, and combine with an invalid field
+      for (int f = 0; f < 16; f++) begin
+        d = random_desc(ring, 0);
+        d.flags = desc_flags_t'(16'(1 << f));
+        if (f == 0) begin
+          d.crc_len = (d.k_len > 1) ? 8'd1 : 8'd0;
+          d.list_size = 8'd2;
+          d.n_log2 = 8'd6;
+          d.k_len = 16'd20;
+          d.e_len = 16'd40;
+        end
+        cases.push_back(d);
+      end
+      d = random_desc(ring, 0);
+      d.flags.combine = 1'b1;
+      d.k_len = 16'd0;
+      cases.push_back(d);
+      d = random_desc(ring, 0);
+      d.list_size = 8'd2;
+      d.flags = desc_flags_t'(16'h0100);
+      cases.push_back(d);
+      // random mixes
+      for (int i = 0; i < 40; i++) cases.push_back(random_desc(ring, 60));
+      foreach (cases[i]) submit_one(ring, cases[i]);
+    end
+    drain(0);
+    scenario_end();
+  endtask
+
+  task automatic test_fetch_error(input int ring, input int position);
+    logic [31:0] value;
+    logic [11:0] block = (ring == DEC) ? R_DEC_RING : R_ENC_RING;
+    logic [31:0] halt_bit = (ring == DEC) ? ST_DEC_HALT_BIT : ST_ENC_HALT_BIT;
+    logic [31:0] err_bit = (ring == DEC) ? IRQ_DEC_ERR_BIT : IRQ_ENC_ERR_BIT;
+    desc_t       descs [$];
+    addr_t       bad;
+    ring_idx_t   bad_index;
+    int          earlier;
+    scenario_begin($sformatf("%s ring fetch error on descriptor %0d of a pair, halt and recovery",
+                             ring == DEC ? "decode" : "encode", position));
+    set_traffic(4, 4);
+    setup_rings(3, 3, 4);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_write(R_IRQ_ENABLE, err_bit);
+    submit_one(ring, random_desc(ring, 0));
+    drain(0);
+    bad_index = sw_prod[ring] + ring_idx_t'(position);
+    bad = ring_slot_addr(ring, bad_index, DESC_BYTES);
+    rd_error_at[bad] = 1;
+    earlier = records;
+    for (int i = 0; i < 4; i++) descs.push_back(random_desc(ring, 0));
+    submit(ring, descs);
+    repeat (400) @(posedge clk);
+    reg_read(R_STATUS, value);
+    expect_eq(value & halt_bit, halt_bit, "HALT after fetch error");
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & err_bit, err_bit, "ring error cause");
+    if (!irq) fail("irq_o low with the error cause enabled");
+    reg_read(block + R_CONS, value);
+    expect_eq(value, bad_index, "consumer index stays on the failed entry");
+    expect_eq(records - earlier, position, "records of the jobs earlier the failed entry");
+
+    rd_error_at.delete(bad);
+    reg_write(R_IRQ_STATUS, err_bit, 4'b1110);
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & err_bit, err_bit, "cause kept by a write without strobe 0");
+    reg_write(R_IRQ_STATUS, err_bit);
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & err_bit, 0, "error cause cleared");
+    reg_write(R_CTRL, CTRL_ALL & ~((ring == DEC) ? CTRL_DEC_EN : CTRL_ENC_EN));
+    reg_read(R_STATUS, value);
+    expect_eq(value & halt_bit, 0, "HALT cleared with the enable");
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    reg_write(R_IRQ_ENABLE, 0);
+    scenario_end();
+  endtask
+
+  task automatic test_cpl_error();
+    logic [31:0] value;
+    logic [31:0] prod;
+    int          earlier;
+    scenario_begin("completion write error, halt and recovery");
+    set_traffic(3, 3);
+    setup_rings(3, 3, 3);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    cpl_fail_at = cpl_writes + 3;
+    earlier = records;
+    for (int i = 0; i < 6; i++) submit_one(i % 2, random_desc(i % 2, 0));
+    repeat (500) @(posedge clk);
+    expect_eq(records - earlier, 2, "records before the failed write");
+    earlier = records;
+    reg_read(R_STATUS, value);
+    expect_eq(value & ST_CPL_HALT_BIT, ST_CPL_HALT_BIT, "CPL_HALT after write error");
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & IRQ_CPL_ERR_BIT, IRQ_CPL_ERR_BIT, "CPL_RING_ERR cause");
+    reg_read(R_CPL_RING + R_PROD, prod);
+    expect_eq(prod[15:0], exp_cpl_prod, "CPL_PROD stays");
+    repeat (200) @(posedge clk);
+    expect_eq(records, earlier, "no record while halted");
+    reg_write(R_CTRL, CTRL_DEC_EN | CTRL_ENC_EN);
+    reg_read(R_STATUS, value);
+    expect_eq(value & ST_CPL_HALT_BIT, 0, "CPL_HALT cleared with CPL_EN");
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    if (cpl_retry_pending) fail("failed record never written again");
+    scenario_end();
+  endtask
+
+  task automatic test_stop_idle();
+    logic [31:0] value;
+    logic [31:0] cons;
+    int          requests;
+    scenario_begin("STOP, IDLE and reset while idle");
+    set_traffic(30, 6);
+    setup_rings(4, 4, 5);
+    for (int i = 0; i < 12; i++) submit_one(i % 2, random_desc(i % 2, 0));
+    reg_read(R_STATUS, value);
+    expect_eq(value & ST_IDLE_BIT, 0, "IDLE with jobs queued");
+    reg_write(R_CTRL, CTRL_ALL | CTRL_STOP);
+    requests = rd_requests + (rd_req_valid && !desc_busy);
+    repeat (2000) @(posedge clk);
+    consume();
+    expect_eq(rd_requests, requests, "descriptor reads after STOP");
+    wait_idle();
+    reg_read(R_DEC_RING + R_CONS, cons);
+    reg_read(R_ENC_RING + R_CONS, value);
+    if (cons[15:0] == sw_prod[DEC] && value[15:0] == sw_prod[ENC]) begin
+      fail("STOP came too late to leave work queued");
+    end
+    expect_eq(records, submitted - (int'(ring_idx_t'(sw_prod[DEC] - cons[15:0])) +
+                                    int'(ring_idx_t'(sw_prod[ENC] - value[15:0]))),
+              "records of every fetched job");
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    wait_idle();
+
+    // an outstanding burst alone keeps IDLE clear
+    dma_hold_busy = 1;
+    repeat (2) @(posedge clk);
+    reg_read(R_STATUS, value);
+    expect_eq(value & ST_IDLE_BIT, 0, "IDLE with a burst outstanding");
+    dma_hold_busy = 0;
+    wait_idle(100);
+
+    // reset while idle, then an access at once
+    do_reset();
+    reg_expect(R_CTRL, 0, "CTRL after reset");
+    reg_expect(R_DEC_RING + R_CONS, 0, "DEC_CONS after reset");
+    reg_expect(R_STATUS, ST_IDLE_BIT, "STATUS after reset");
+    scenario_end();
+  endtask
+
+  task automatic test_disable_during_read();
+    logic [31:0] cons;
+    int          requests;
+    int          earlier;
+    scenario_begin("enable cleared while the ring is being read");
+    set_traffic(3, 3);
+    setup_rings(3, 3, 4);
+    rd_req_delay_max = 40;
+    for (int ring = 0; ring < 2; ring++) begin
+      desc_t       descs [$];
+      logic [11:0] block = (ring == DEC) ? R_DEC_RING : R_ENC_RING;
+      for (int i = 0; i < 4; i++) descs.push_back(random_desc(ring, 0));
+      earlier = records;
+      submit(ring, descs);
+      while (!desc_busy) @(posedge clk);
+      reg_write(R_CTRL, CTRL_ALL & ~((ring == DEC) ? CTRL_DEC_EN : CTRL_ENC_EN));
+      requests = rd_requests;
+      repeat (300) @(posedge clk);
+      expect_eq(rd_requests, requests, "descriptor reads after the enable was cleared");
+      reg_read(block + R_CONS, cons);
+      expect_eq(records - earlier, 4 - int'(ring_idx_t'(sw_prod[ring] - cons[15:0])),
+                "records of the jobs read before the enable was cleared");
+      if (records == earlier) fail("the read in progress produced no job");
+      reg_write(R_CTRL, CTRL_ALL);
+      drain(0);
+    end
+    scenario_end();
+  endtask
+
+  task automatic test_index_wrap();
+    logic [31:0] value;
+    int          jobs = 0;
+    scenario_begin("16-bit ring indices wrapping past 65,535", 1500000);
+    set_traffic(0, 0);
+    setup_rings(4, 4, 5);
+    while (jobs < 65536 + 48) begin
+      desc_t descs [$];
+      int    ring = (jobs % 1024 == 0) ? ENC : DEC;
+      for (int i = 0; i < 16; i++) descs.push_back(random_desc(ring, 2));
+      submit(ring, descs);
+      consume();
+      jobs += 16;
+    end
+    drain(0);
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 32'(sw_prod[DEC]), "DEC_CONS after the wrap");
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 32'(exp_cpl_prod), "CPL_PROD after the wrap");
+    scenario_end();
+  endtask
+
+  task automatic wait_engine(input int ring, input int limit = 2000);
+    longint stop_at = cycle + limit;
+    while (!engine_busy[ring] && cycle < stop_at) @(posedge clk);
+    if (!engine_busy[ring]) fail("engine never took the job");
+  endtask
+
+  task automatic test_abort(input int ring);
+    logic [11:0] reg_abort = (ring == DEC) ? R_DEC_ABORT : R_ENC_ABORT;
+    logic [JOB_SLOTS-1:0] bits;
+    ring_idx_t   index;
+    int          earlier;
+    scenario_begin($sformatf("%s abort by ring index", ring == DEC ? "decode" : "encode"));
+    set_traffic(3, 3);
+    setup_rings(4, 4, 5);
+
+    // a job in flight ends ABORTED
+    engine_hold[ring] = 1;
+    index = sw_prod[ring];
+    submit_one(ring, random_desc(ring, 0));
+    wait_engine(ring);
+    earlier = engine_aborted[ring];
+    abort_seen[ring] = '0;
+    reg_write(reg_abort, 32'(index));
+    repeat (2) @(posedge clk);
+    bits = abort_seen[ring];
+    if ($countones(bits) != 1) fail($sformatf("abort bits %b for one aborted job", bits));
+    repeat (20) @(posedge clk);
+    expect_eq(engine_aborted[ring] - earlier, 1, "job aborted in flight");
+    engine_hold[ring] = 0;
+    drain(0);
+    repeat (5) @(posedge clk);
+    expect_eq((ring == DEC) ? dec_abort : enc_abort, 0, "abort bit cleared after the record");
+
+    // after write-back began the job keeps its own status
+    engine_hold[ring] = 1;
+    index = sw_prod[ring];
+    submit_one(ring, random_desc(ring, 0));
+    wait_engine(ring);
+    engine_wb_now[ring] = 1;
+    repeat (4) @(posedge clk);
+    earlier = engine_aborted[ring];
+    abort_seen[ring] = '0;
+    reg_write(reg_abort, 32'(index));
+    repeat (2) @(posedge clk);
+    expect_eq(abort_seen[ring], 0, "abort after write-back start");
+    engine_hold[ring] = 0;
+    drain(0);
+    expect_eq(engine_aborted[ring] - earlier, 0, "job aborted after write-back");
+
+    // an index that names no job in flight
+    engine_hold[ring] = 1;
+    index = sw_prod[ring];
+    submit_one(ring, random_desc(ring, 0));
+    wait_engine(ring);
+    abort_seen[ring] = '0;
+    reg_write(reg_abort, 32'(index + 16'd100));
+    reg_write(reg_abort, 32'(index - 16'd1));
+    repeat (2) @(posedge clk);
+    expect_eq(abort_seen[ring], 0, "abort of an unknown index");
+    engine_hold[ring] = 0;
+    drain(0);
+
+    // a prefetched job not yet started, and an INVALID job keeps its status
+    engine_hold[ring] = 1;
+    index = sw_prod[ring];
+    begin
+      desc_t descs [$];
+      desc_t bad = random_desc(ring, 0);
+      bad.k_len = '0;
+      descs.push_back(random_desc(ring, 0));
+      descs.push_back(random_desc(ring, 0));
+      descs.push_back(bad);
+      submit(ring, descs);
+    end
+    wait_engine(ring);
+    repeat (100) @(posedge clk);
+    earlier = engine_aborted[ring];
+    abort_seen[ring] = '0;
+    reg_write(reg_abort, 32'(index + 16'd1));
+    reg_write(reg_abort, 32'(index + 16'd2));
+    repeat (2) @(posedge clk);
+    bits = (ring == DEC) ? dec_abort : enc_abort;
+    expect_eq($countones(bits), 2, "abort bits of the queued jobs");
+    engine_hold[ring] = 0;
+    drain(0);
+    expect_eq(engine_aborted[ring] - earlier, 1, "queued job aborted, INVALID job kept");
+
+    // abort write against write-back start at every offset
+    begin
+      int meets = abort_wb_meets;
+      for (int offset = 0; offset < 10; offset++) begin
+        engine_hold[ring] = 1;
+        index = sw_prod[ring];
+        submit_one(ring, random_desc(ring, 0));
+        wait_engine(ring);
+        fork
+          reg_write(reg_abort, 32'(index), 4'hF, 0);
+          begin
+            repeat (offset) @(posedge clk);
+            engine_wb_now[ring] = 1;
+          end
+        join
+        repeat (4) @(posedge clk);
+        engine_wb_now[ring] = 0;
+        engine_hold[ring] = 0;
+        drain(0);
+      end
+      if (abort_wb_meets == meets) fail("no abort met a write-back start");
+    end
+    scenario_end();
+  endtask
+
+  task automatic test_interleave();
+    int ties_before = ties;
+    scenario_begin("decode and encode records interleaved, decode first on a tie");
+    set_traffic(20, 4);
+    setup_rings(3, 3, 4);
+    for (int t = 0; t < 6; t++) begin
+      engine_hold[DEC] = 1;
+      engine_hold[ENC] = 1;
+      engine_delay_max[DEC] = 0;
+      engine_delay_max[ENC] = 0;
+      submit_one(DEC, random_desc(DEC, 0));
+      submit_one(ENC, random_desc(ENC, 0));
+      wait_engine(DEC);
+      wait_engine(ENC);
+      engine_hold[DEC] = 0;
+      engine_hold[ENC] = 0;
+      drain(0);
+      engine_delay_max[DEC] = 20;
+      engine_delay_max[ENC] = 20;
+    end
+    run_traffic(3, 3, 4, 40, 40, 5, 0);
+    if (ties == ties_before) fail("no decode and encode job finished in the same cycle");
+    scenario_end();
+  endtask
+
+  task automatic test_set_clear();
+    int meets = set_clear_meets;
+    int tries = 0;
+    scenario_begin("IRQ_STATUS write-one-to-clear against a cause in the same cycle");
+    set_traffic(0, 0);
+    setup_rings(5, 5, 6);
+    reg_write(R_IRQ_ENABLE, IRQ_CPL_BIT);
+    while (set_clear_meets == meets && tries < 40) begin
+      desc_t descs [$];
+      for (int i = 0; i < 8; i++) descs.push_back(random_desc(tries % 2, 0));
+      submit(tries % 2, descs);
+      for (int i = 0; i < 12; i++) reg_write(R_IRQ_STATUS, IRQ_CPL_BIT, 4'hF, urange(0, 2));
+      consume();
+      tries++;
+    end
+    if (set_clear_meets == meets) fail("no clear met a set in the same cycle");
+    drain(0);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_expect(R_IRQ_STATUS, 0, "causes cleared");
+    if (irq) fail("irq_o high with no cause");
+    reg_write(R_IRQ_ENABLE, 0);
+    scenario_end();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // main
+
+  initial begin
+    int unsigned seed;
+    int          seeds;
+    seed  = 1;
+    seeds = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("seeds=%d", seeds));
+    cycle     = 0;
+    rst_ni    = 1'b0;
+    awvalid   = 1'b0;
+    awaddr    = '0;
+    wvalid    = 1'b0;
+    wdata     = '0;
+    wstrb     = '0;
+    bready    = 1'b0;
+    arvalid   = 1'b0;
+    araddr    = '0;
+    rready    = 1'b0;
+    cpl_fail_at = -1;
+    ring_log2[0] = 0;
+    ring_log2[1] = 0;
+    ring_log2[2] = 0;
+
+    for (int pass = 0; pass < seeds; pass++) begin
+      rng_state = (seed + pass) * 32'h9E37_79B9 | 1;
+      $display("== seed %0d", seed + pass);
+      set_traffic(10, 4);
+      test_reset_values();
+      test_access_types();
+      test_ring_sizes();
+      test_validation();
+      test_cpl_full();
+      test_fetch_error(DEC, 0);
+      test_fetch_error(DEC, 1);
+      test_fetch_error(ENC, 1);
+      test_cpl_error();
+      test_abort(DEC);
+      test_abort(ENC);
+      test_interleave();
+      test_set_clear();
+      test_disable_during_read();
+      test_stop_idle();
+      if (pass == 0 && !$test$plusargs("short")) test_index_wrap();
+    end
+
+    scenario_begin("totals");
+    expect_eq(retires, records_of[DEC], "one retire per decode record");
+    if (rd_two_desc == 0) fail("no transfer fetched two descriptors");
+    if (prod_during_fetch == 0) fail("no producer write met a descriptor read");
+    if (cons_during_record == 0) fail("no CPL_CONS write met a record write");
+    scenario_end();
+
+    $display("cycles: %0d", cycle);
+    $display("queue: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "queue testbench failed");
+    $finish;
+  end
+
+  // whole-run watchdog, a seed takes about 30,000 cycles and the index wrap about 1,000,000
+  initial begin
+    int seeds;
+    seeds = 1;
+    void'($value$plusargs("seeds=%d", seeds));
+    wait (cycle >= longint'(seeds) * 300000 + 3000000);
+    $display("queue: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "queue testbench watchdog");
+  end
+
+endmodule

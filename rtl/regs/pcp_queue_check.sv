@@ -1,0 +1,88 @@
+`include "pcp_assert.svh"
+
+module pcp_queue_check
+  import pcp_pkg::*;
+(
+  input  desc_t   desc_i,
+  input  logic    encode_i,
+  output job_t    job_o,
+  output status_e status_o
+);
+
+  localparam int unsigned LEN_W = N_MAX_LOG2 + 2;
+
+  logic [LEN_W-1:0] n_len;
+  logic [LEN_W-1:0] k_len;
+  logic [LEN_W-1:0] e_len;
+  logic             list_legal;
+  logic             list_multi;
+  logic             n_bad;
+  logic             k_bad;
+  logic             e_bad;
+  logic             crc_bad;
+  logic             list_bad;
+  logic             adaptive_bad;
+  logic             flags_bad;
+  logic             invalid;
+  logic             unsupported;
+  logic             unused_fields;
+
+  // code lengths, saturated where a field is out of range
+  assign n_len = n_bad ? '1 : LEN_W'(1) << desc_i.n_log2[RING_LOG2_W-1:0];
+  assign k_len = (desc_i.k_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.k_len);
+  assign e_len = (desc_i.e_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.e_len);
+
+  // field checks
+  assign n_bad        = (desc_i.n_log2 < 8'(N_MIN_LOG2)) || (desc_i.n_log2 > 8'(N_MAX_LOG2));
+  assign k_bad        = (desc_i.k_len == '0) || (k_len > n_len);
+  assign e_bad        = (desc_i.e_len < desc_i.k_len) || (e_len > n_len);
+  assign crc_bad      = (desc_i.crc_len > 8'(CRC_MAX)) || (16'(desc_i.crc_len) >= desc_i.k_len);
+  assign list_legal   = (desc_i.list_size == 8'd1) || (desc_i.list_size == 8'd2) ||
+                        (desc_i.list_size == 8'd4) || (desc_i.list_size == 8'd8);
+  assign list_multi   = desc_i.list_size > 8'd1;
+  assign list_bad     = !list_legal || (list_multi && desc_i.n_log2 > 8'(LIST_N_MAX_LOG2)) ||
+                        (list_multi && (n_len * LEN_W'(desc_i.list_size[3:0]) > LEN_W'(N_MAX)));
+  assign adaptive_bad = desc_i.flags.adaptive &&
+                        ((desc_i.crc_len == '0) || (desc_i.list_size == 8'd1));
+  assign flags_bad    = |(desc_i.flags & ~(encode_i ? DESC_FLAGS_ENC_MASK : DESC_FLAGS_DEC_MASK));
+
+  assign invalid = n_bad || k_bad || e_bad || crc_bad || flags_bad ||
+                   (!encode_i && (list_bad || adaptive_bad));
+
+  assign unsupported = !encode_i &&
+                       ((!(LIST_EN && LIST_ACCEPTED) && (list_multi || desc_i.flags.adaptive)) ||
+                        (!(COMBINE_EN && COMBINE_ACCEPTED) && desc_i.flags.combine));
+
+  always_comb begin
+    if (invalid) begin
+      status_o = ST_INVALID;
+    end else if (unsupported) begin
+      status_o = ST_UNSUPPORTED;
+    end else begin
+      status_o = ST_OK;
+    end
+  end
+
+  // job fields, truncated only where the status is already INVALID
+  always_comb begin
+    job_o            = '0;
+    job_o.tag        = desc_i.tag;
+    job_o.n_log2     = desc_i.n_log2[3:0];
+    job_o.k_len      = desc_i.k_len;
+    job_o.e_len      = desc_i.e_len;
+    job_o.crc_len    = desc_i.crc_len[4:0];
+    job_o.crc_poly   = desc_i.crc_poly[23:0];
+    job_o.crc_init   = desc_i.crc_init[23:0];
+    job_o.flags      = desc_i.flags;
+    job_o.list_size  = desc_i.list_size[3:0];
+    job_o.profile_id = desc_i.profile_id;
+    job_o.mask_addr  = desc_i.mask_addr;
+    job_o.in_addr    = desc_i.in_addr;
+    job_o.out_addr   = desc_i.out_addr;
+    job_o.comb_addr  = desc_i.comb_addr;
+  end
+
+  assign unused_fields = ^{desc_i.reserved_38, desc_i.reserved_0d,
+                           desc_i.crc_poly[31:24], desc_i.crc_init[31:24]};
+
+endmodule

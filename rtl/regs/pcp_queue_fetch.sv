@@ -1,0 +1,228 @@
+`include "pcp_assert.svh"
+
+// the assertions' disable iff is reported as a synchronous use of the reset
+/* verilator lint_off SYNCASYNCNET */
+
+module pcp_queue_fetch
+  import pcp_pkg::*;
+(
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  queue_cfg_t   cfg_i,
+
+  // room in each ring's prefetch buffer and job table, 0 to 2
+  input  logic [1:0]   dec_room_i,
+  input  logic [1:0]   enc_room_i,
+  input  job_id_t      dec_id_i,
+  input  job_id_t      enc_id_i,
+
+  // checked descriptors
+  output logic         push_valid_o,
+  output logic         push_encode_o,
+  output enc_token_t   push_token_o,
+
+  output ring_idx_t    dec_cons_o,
+  output ring_idx_t    enc_cons_o,
+  output logic         dec_halt_o,
+  output logic         enc_halt_o,
+  output logic         dec_error_o,
+  output logic         enc_error_o,
+  output logic         busy_o,
+
+  // dma read client
+  output logic         rd_req_valid_o,
+  input  logic         rd_req_ready_i,
+  output dma_req_t     rd_req_o,
+  output logic         rd_cancel_o,
+  input  logic         rd_beat_valid_i,
+  output logic         rd_beat_ready_o,
+  input  dma_rd_beat_t rd_beat_i
+);
+
+  localparam int unsigned RINGS           = 2;
+  localparam int unsigned DEC             = 0;
+  localparam int unsigned ENC             = 1;
+  localparam int unsigned DESC_BEATS      = DESC_BYTES / BEAT_BYTES;
+  localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
+
+  typedef logic [$clog2(DESC_BEATS)-1:0] beat_cnt_t;
+
+  ring_idx_t  cons_q      [RINGS];
+  logic       halt_q      [RINGS];
+  logic       error       [RINGS];
+  logic       eligible    [RINGS];
+  logic       enabled     [RINGS];
+  ring_idx_t  prod        [RINGS];
+  ring_cfg_t  ring        [RINGS];
+  logic [1:0] room        [RINGS];
+
+  logic       busy_q;
+  logic       ring_q;
+  logic       last_q;
+  logic       req_valid_q;
+  dma_req_t   req_q;
+  beat_cnt_t  beat_cnt_q;
+  desc_t      desc_q;
+  logic       desc_valid_q;
+
+  logic       pick;
+  logic       issue;
+  ring_idx_t  pending;
+  ring_idx_t  slot;
+  ring_idx_t  slot_mask;
+  logic       fetch_two;
+  addr_t      fetch_addr;
+  logic       beat_hs;
+  logic       data_beat;
+  logic       desc_done;
+  logic       read_error;
+  job_t       check_job;
+  status_e    check_status;
+  logic       unused_cfg;
+
+  assign enabled[DEC]  = cfg_i.dec_en;
+  assign enabled[ENC]  = cfg_i.enc_en;
+  assign prod[DEC]     = cfg_i.dec_prod;
+  assign prod[ENC]     = cfg_i.enc_prod;
+  assign ring[DEC]     = cfg_i.dec_ring;
+  assign ring[ENC]     = cfg_i.enc_ring;
+  assign room[DEC]     = dec_room_i;
+  assign room[ENC]     = enc_room_i;
+  assign unused_cfg    = ^{cfg_i.cpl_en, cfg_i.cpl_ring, cfg_i.cpl_cons};
+
+  // fetch decision, one transfer at a time
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      eligible[r] = enabled[r] && !cfg_i.stop && !halt_q[r] &&
+                    (prod[r] != cons_q[r]) && (room[r] != 2'd0);
+    end
+  end
+
+  assign pick  = eligible[ENC] && (!eligible[DEC] || !last_q);
+  assign issue = !busy_q && !desc_valid_q && (eligible[DEC] || eligible[ENC]);
+
+  assign pending    = prod[pick] - cons_q[pick];
+  assign slot_mask  = ring_idx_t'((RING_IDX_W+1)'(1) << ring[pick].size_log2) - 1'b1;
+  assign slot       = cons_q[pick] & slot_mask;
+  assign fetch_two  = (room[pick] >= 2'd2) && (pending >= ring_idx_t'(2)) && (slot != slot_mask);
+  assign fetch_addr = ring[pick].base + AXI_ADDR_W'({slot, DESC_ALIGN_LOG2'(0)});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      ring_q      <= 1'b0;
+      last_q      <= 1'b1;
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else begin
+      if (issue) begin
+        busy_q      <= 1'b1;
+        ring_q      <= pick;
+        last_q      <= pick;
+        req_valid_q <= 1'b1;
+        req_q.addr  <= fetch_addr;
+        req_q.len   <= fetch_two ? 32'(2 * DESC_BYTES) : 32'(DESC_BYTES);
+        req_q.sg    <= 1'b0;
+      end else begin
+        if (rd_req_ready_i) begin
+          req_valid_q <= 1'b0;
+        end
+        if (beat_hs && rd_beat_i.last) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign rd_req_valid_o  = req_valid_q;
+  assign rd_req_o        = req_q;
+  assign rd_cancel_o     = 1'b0;
+  assign rd_beat_ready_o = busy_q;
+
+  // descriptor assembly, where the data beats before a failed final beat are good data
+  assign beat_hs    = rd_beat_valid_i && rd_beat_ready_o;
+  assign read_error = beat_hs && rd_beat_i.last && (rd_beat_i.status != ST_OK);
+  assign data_beat  = beat_hs && (rd_beat_i.bytes != '0);
+  assign desc_done  = data_beat && (beat_cnt_q == beat_cnt_t'(DESC_BEATS - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_cnt_q   <= '0;
+      desc_q       <= '0;
+      desc_valid_q <= 1'b0;
+    end else begin
+      desc_valid_q <= desc_done;
+      if (read_error) begin
+        beat_cnt_q <= '0;
+      end else if (data_beat) begin
+        beat_cnt_q <= beat_cnt_q + 1'b1;
+        desc_q     <= {rd_beat_i.data, desc_q[$bits(desc_t)-1:AXI_DATA_W]};
+      end
+    end
+  end
+
+  // check and hand over
+  pcp_queue_check u_check (
+    .desc_i   (desc_q),
+    .encode_i (ring_q),
+    .job_o    (check_job),
+    .status_o (check_status)
+  );
+
+  always_comb begin
+    push_token_o                = '0;
+    push_token_o.job            = check_job;
+    push_token_o.job.id         = ring_q ? enc_id_i : dec_id_i;
+    push_token_o.job.ring_index = cons_q[ring_q];
+    push_token_o.status         = check_status;
+  end
+
+  assign push_valid_o  = desc_valid_q;
+  assign push_encode_o = ring_q;
+
+  // consumer index and halt, cleared with the enable
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) begin
+      error[r] = read_error && (ring_q == 1'(r));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < RINGS; r++) begin
+        cons_q[r] <= '0;
+        halt_q[r] <= 1'b0;
+      end
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        halt_q[r] <= enabled[r] && (halt_q[r] || error[r]);
+        if (desc_valid_q && (ring_q == 1'(r))) begin
+          cons_q[r] <= cons_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign dec_cons_o  = cons_q[DEC];
+  assign enc_cons_o  = cons_q[ENC];
+  assign dec_halt_o  = halt_q[DEC];
+  assign enc_halt_o  = halt_q[ENC];
+  assign dec_error_o = error[DEC];
+  assign enc_error_o = error[ENC];
+  assign busy_o      = busy_q || desc_valid_q;
+
+  // assertions
+  `PCP_ASSERT_HANDSHAKE(rd_req_a, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(rd_beat_a, rd_beat_valid_i, rd_beat_ready_o, rd_beat_i, clk_i, rst_ni)
+  `PCP_ASSERT(beat_in_transfer_a, rd_beat_valid_i |-> busy_q && !req_valid_q, clk_i, rst_ni)
+  `PCP_ASSERT(full_beat_a, data_beat |-> rd_beat_i.bytes == 5'(BEAT_BYTES), clk_i, rst_ni)
+  `PCP_ASSERT(whole_descriptors_a, beat_hs && rd_beat_i.last && !read_error |-> desc_done,
+              clk_i, rst_ni)
+  `PCP_ASSERT(push_room_a, push_valid_o |-> room[ring_q] != 2'd0, clk_i, rst_ni)
+  `PCP_ASSERT(error_beat_empty_a, read_error |-> rd_beat_i.bytes == '0, clk_i, rst_ni)
+  `PCP_ASSERT(request_len_a, rd_req_valid_o |-> (rd_req_o.len == 32'(DESC_BYTES)) ||
+                                                 (rd_req_o.len == 32'(2 * DESC_BYTES)),
+              clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
+
+endmodule
