@@ -85,7 +85,9 @@ Every AXI4 port name carries the ``_i`` or ``_o`` suffix of its direction, for
 example ``m_axi_arvalid_o`` and ``m_axi_rdata_i``. The master issues INCR
 bursts of full 16-byte beats (``arsize`` and ``awsize`` of 4), with ``arcache``
 and ``awcache`` of 4'b0011 and ``arprot`` and ``awprot`` of 3'b000. A burst
-carries at most 256 bytes and never crosses a 4 KB boundary. The master has no
+carries at most 256 bytes and never crosses a 4 KB boundary. Every burst
+address is aligned to 16 bytes, and a burst ends no later than the next
+256-byte boundary of the address space. The master has no
 lock, QoS, region or user signals.
 
 AXI4-Lite

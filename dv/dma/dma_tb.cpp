@@ -1,0 +1,434 @@
+#include "dma_env.h"
+
+using namespace pcp;
+
+namespace {
+
+uint32_t random_len(Env& env) {
+  unsigned r = env.rand(100);
+  if (r < 40) return env.between(1, 64);
+  if (r < 70) return env.between(65, 1024);
+  if (r < 90) return env.between(1025, 8192);
+  return env.between(8193, 32768);
+}
+
+bool client_present_rd(unsigned c) { return kCombine || c != RD_COMB; }
+bool client_present_wr(unsigned c) { return kCombine || c != WR_COMB; }
+
+// random direct and scattered transfers on every client at once
+void random_traffic(Env& env, unsigned per_client, unsigned sg_pct) {
+  for (unsigned k = 0; k < per_client; k++) {
+    for (unsigned c = 0; c < kRdClients; c++) {
+      if (!client_present_rd(c)) continue;
+      uint32_t len = random_len(env);
+      bool sg = env.chance(sg_pct);
+      Buffer b = sg ? env.scatter(len, env.between(1, 600), env.rand(3), env.chance(50))
+                    : env.direct(len, (k * 7 + c) % 16);
+      env.rd[c].push(env.read_of(b));
+    }
+    for (unsigned c = 0; c < kWrClients; c++) {
+      if (!client_present_wr(c)) continue;
+      uint32_t len = random_len(env);
+      bool sg = env.chance(sg_pct);
+      Buffer b = sg ? env.scatter(len, env.between(1, 600), env.rand(3), env.chance(50))
+                    : env.direct(len, (k * 5 + c + 3) % 16);
+      env.wr[c].push(env.write_of(b));
+    }
+  }
+}
+
+unsigned total_completed(Env& env) {
+  unsigned n = 0;
+  for (auto& c : env.rd) n += c.completed();
+  for (auto& c : env.wr) n += c.completed();
+  return n;
+}
+
+void random_clients(Env& env) {
+  for (auto& c : env.rd) c.ready_pct = env.between(30, 100);
+  for (auto& c : env.wr) {
+    c.valid_pct = env.between(30, 100);
+    c.done_ready_pct = env.between(30, 100);
+  }
+}
+
+}  // namespace
+
+// every alignment and lengths from 1 byte to 32 KB in both directions on all clients at once
+PCP_TEST(random_all) {
+  Env env(AxiMemConfig::stress(), 3'000'000);
+  random_clients(env);
+  random_traffic(env, 24, 0);
+  // every alignment of start and length on a short buffer, both directions
+  for (unsigned off = 0; off < 16; off++) {
+    for (unsigned len = 1; len <= 48; len += 1 + env.rand(4)) {
+      env.rd[RD_PROF_MASK].push(env.read_of(env.direct(len, off)));
+      env.wr[WR_ENC_OUT].push(env.write_of(env.direct(len, 15 - off)));
+    }
+  }
+  env.run_until_quiet(2'900'000);
+  check(total_completed(env) > 24 * 8, "transfers completed");
+  note("reordered %llu interleaved %llu max rd %u max wr %u", (unsigned long long)env.mem.reordered_bursts(),
+       (unsigned long long)env.mem.interleaved_beats(), env.mem.max_rd_outstanding_seen(),
+       env.mem.max_wr_outstanding_seen());
+  check(env.mem.reordered_bursts() > 0 && env.mem.interleaved_beats() > 0, "the memory reordered and interleaved");
+}
+
+// scatter lists with random pieces, unaligned entry lengths and pieces longer than the buffer
+PCP_TEST(scatter_lists) {
+  Env env(AxiMemConfig::stress(), 2'000'000);
+  random_clients(env);
+  random_traffic(env, 12, 100);
+  // single-byte pieces, and one piece holding the whole buffer
+  env.rd[RD_LLR].push(env.read_of(env.scatter(77, 1)));
+  env.wr[WR_DEC_RESULT].push(env.write_of(env.scatter(53, 1)));
+  env.rd[RD_DESC].push(env.read_of(env.scatter(4000, 100000, 2, true)));
+  env.wr[WR_CPL].push(env.write_of(env.scatter(3000, 100000, 2, true)));
+  env.run_until_quiet(1'900'000);
+  check(total_completed(env) >= 12 * 8, "transfers completed");
+}
+
+// 16 reads and 8 writes outstanding behind a slow memory
+PCP_TEST(full_load) {
+  AxiMemConfig cfg;
+  cfg.rd_lat_min = 150;
+  cfg.rd_lat_max = 250;
+  cfg.wr_lat_min = 150;
+  cfg.wr_lat_max = 250;
+  cfg.reorder = true;
+  cfg.interleave = true;
+  Env env(cfg, 1'000'000);
+  for (unsigned k = 0; k < 3; k++) {
+    for (unsigned c = 0; c < kRdClients; c++)
+      if (client_present_rd(c)) env.rd[c].push(env.read_of(env.direct(16384 + 16 * k, k)));
+    for (unsigned c = 0; c < kWrClients; c++)
+      if (client_present_wr(c)) env.wr[c].push(env.write_of(env.direct(16384 + 16 * k, 3 * k)));
+  }
+  env.run_until_quiet(900'000);
+  PCP_CHECK_EQ(env.mem.max_rd_outstanding_seen(), 16, "most read bursts outstanding");
+  PCP_CHECK_EQ(env.mem.max_wr_outstanding_seen(), 8, "most write bursts outstanding");
+}
+
+// a client that takes a beat in 20 cycles beside a fast one, with rready checked high by the memory
+PCP_TEST(slow_client) {
+  AxiMemConfig cfg = AxiMemConfig::stress();
+  cfg.r_valid_pct = 100;
+  cfg.ar_ready_pct = 100;
+  Env env(cfg, 2'000'000);
+  env.rd[RD_LLR].ready_pct = 5;
+  env.rd[RD_ENC_PAYLOAD].ready_pct = 100;
+  env.rd[RD_LLR].push(env.read_of(env.direct(16384, 3)));
+  env.rd[RD_ENC_PAYLOAD].push(env.read_of(env.direct(16384, 9)));
+  uint64_t start = env.tb.cycle();
+  env.tb.wait_until([&] { return env.rd[RD_ENC_PAYLOAD].completed() == 1; }, 20'000, "the fast client");
+  uint64_t fast = env.tb.cycle() - start;
+  note("fast client took %llu cycles, slow client has taken %llu beats", (unsigned long long)fast,
+       (unsigned long long)env.rd[RD_LLR].beats_taken);
+  // 1024 beats at one a cycle plus the memory latency, with room for the slow client's share
+  check(fast < 3000, "fast client finished 16 KB in %llu cycles", (unsigned long long)fast);
+  check(env.rd[RD_LLR].completed() == 0, "slow client still busy when the fast one finished");
+  env.run_until_quiet(1'000'000);
+}
+
+// SLVERR and DECERR in mid-burst: the owning transfer fails, the others complete, every beat is taken
+PCP_TEST(read_error) {
+  for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
+    Env env(AxiMemConfig::stress(), 1'000'000);
+    random_clients(env);
+    Buffer bad = env.direct(16384, 5);
+    // a burst first presented two cycles after the error response was granted after the failure
+    unsigned bad_bursts = 0, late_bursts = 0;
+    uint64_t error_cycle = UINT64_MAX;
+    unsigned in_flight_at_error = 0;
+    bool pending = false;
+    env.tb.on_before_edge([&] {
+      Top* t = env.top();
+      uint64_t now = env.mem.cycle();
+      if (t->m_axi_rvalid_i && t->m_axi_rready_o && t->m_axi_rresp_i && t->m_axi_rid_i == RD_LLR) {
+        if (error_cycle == UINT64_MAX) in_flight_at_error = env.mem.rd_outstanding();
+        error_cycle = std::min(error_cycle, now);
+      }
+      bool valid = t->m_axi_arvalid_o;
+      uint64_t a = t->m_axi_araddr_o;
+      if (valid && !pending && a + 16 * (t->m_axi_arlen_o + 1u) > bad.addr && a < bad.addr + bad.len) {
+        bad_bursts++;
+        if (error_cycle != UINT64_MAX && now > error_cycle + 2) late_bursts++;
+      }
+      pending = valid && !t->m_axi_arready_i;
+    });
+    RdXfer x = env.read_of(bad);
+    x.status = ST_DMA_ERROR;
+    env.mem.add_error(bad.addr + 3000, 8, resp, true, false);
+    env.rd[RD_LLR].push(x);
+    env.rd[RD_LLR].push(env.read_of(env.direct(3000, 1)));
+    // a scattered read whose third piece fails
+    Buffer list = env.scatter(2000, 300);
+    RdXfer y = env.read_of(list);
+    y.status = ST_DMA_ERROR;
+    env.mem.add_error(list.pieces[2].addr + list.pieces[2].used - 1, 1, resp, true, false);
+    env.rd[RD_ENC_MASK].push(y);
+    env.rd[RD_ENC_MASK].push(env.read_of(env.direct(500, 7)));
+    // an entry read that fails
+    Buffer list2 = env.scatter(900, 200);
+    RdXfer z = env.read_of(list2);
+    z.status = ST_DMA_ERROR;
+    env.mem.add_error(list2.addr + 16 * 2, 16, resp, true, false);
+    env.rd[RD_DESC].push(z);
+    env.rd[RD_DESC].push(env.read_of(env.direct(64, 0)));
+    random_traffic(env, 4, 20);
+    env.run_until_quiet(900'000);
+    check(env.mem.error_responses() >= 3, "error responses were given");
+    // 16 bursts may be in flight when the error returns, and the buffer needs 65
+    check(bad_bursts < 40, "failed read stopped issuing bursts after %u", bad_bursts);
+    PCP_CHECK_EQ(late_bursts, 0, "bursts of the failed read issued after its error response");
+    check(in_flight_at_error > 1, "%u read bursts outstanding at the error", in_flight_at_error);
+  }
+}
+
+// a write whose burst is answered SLVERR or DECERR fails, and the others complete
+PCP_TEST(write_error) {
+  for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
+    Env env(AxiMemConfig::stress(), 1'000'000);
+    random_clients(env);
+    Buffer bad = env.direct(16384, 11);
+    // a burst first presented two cycles after the error response was granted after the failure
+    unsigned bad_bursts = 0, late_bursts = 0;
+    uint64_t error_cycle = UINT64_MAX;
+    unsigned in_flight_at_error = 0;
+    bool pending = false;
+    env.tb.on_before_edge([&] {
+      Top* t = env.top();
+      uint64_t now = env.mem.cycle();
+      if (t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bresp_i && t->m_axi_bid_i == WR_DEC_RESULT) {
+        if (error_cycle == UINT64_MAX) in_flight_at_error = env.mem.wr_outstanding();
+        error_cycle = std::min(error_cycle, now);
+      }
+      bool valid = t->m_axi_awvalid_o;
+      uint64_t a = t->m_axi_awaddr_o;
+      if (valid && !pending && a + 16 * (t->m_axi_awlen_o + 1u) > bad.addr && a < bad.addr + bad.len) {
+        bad_bursts++;
+        if (error_cycle != UINT64_MAX && now > error_cycle + 2) late_bursts++;
+      }
+      pending = valid && !t->m_axi_awready_i;
+    });
+    WrXfer x = env.write_of(bad);
+    x.status = ST_DMA_ERROR;
+    env.mem.add_error(bad.addr + 2100, 8, resp, false, true);
+    env.wr[WR_DEC_RESULT].push(x);
+    env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(5000, 2)));
+    // a scattered write whose list read fails
+    Buffer list = env.scatter(1500, 200);
+    WrXfer y = env.write_of(list);
+    y.status = ST_DMA_ERROR;
+    env.mem.add_error(list.addr + 16, 16, resp, true, false);
+    env.wr[WR_ENC_OUT].push(y);
+    env.wr[WR_ENC_OUT].push(env.write_of(env.direct(700, 9)));
+    random_traffic(env, 4, 20);
+    env.run_until_quiet(900'000);
+    check(env.mem.error_responses() >= 2, "error responses were given");
+    // 8 bursts may be in flight when the error returns, and the buffer needs 65
+    check(bad_bursts < 30, "failed write stopped issuing bursts after %u", bad_bursts);
+    PCP_CHECK_EQ(late_bursts, 0, "bursts of the failed write issued after its error response");
+    check(in_flight_at_error > 1, "%u write bursts outstanding at the error", in_flight_at_error);
+  }
+}
+
+// the last entry and its piece end a mapped region with DECERR beyond: the walker reads no further
+PCP_TEST(sg_last_at_region_end) {
+  Env env(AxiMemConfig::stress(), 400'000);
+  for (unsigned round = 0; round < 4; round++) {
+    for (bool write : {false, true}) {
+      uint64_t region = 0x7'0000'0000ULL + uint64_t(round * 2 + write) * 0x10'0000ULL;
+      uint64_t end = region + 0x2000;
+      unsigned entries = 1 + round;
+      Buffer b;
+      b.sg = true;
+      b.addr = end - 16 * entries;
+      uint32_t len = 0;
+      for (unsigned i = 0; i < entries; i++) {
+        uint32_t n = env.between(1, 300);
+        uint64_t at = i + 1 == entries ? end - 0x1000 - n : region + 0x200 * i + env.rand(16);
+        b.pieces.push_back({at, n, n});
+        len += n;
+      }
+      // the last piece ends where the list's page ends its mapping
+      b.pieces.back().addr = end - 0x1000 - b.pieces.back().len;
+      b.len = len;
+      for (unsigned i = 0; i < entries; i++)
+        env.write_entry(b.addr + 16 * i, b.pieces[i].addr, b.pieces[i].len, i + 1 == entries);
+      env.mem.add_error(end, 0x1000, RESP_DECERR);
+      env.mem.add_error(end - 0x1000, 0x1000 - 16 * entries, RESP_DECERR);
+      if (write)
+        env.wr[WR_DEC_RESULT].push(env.write_of(b));
+      else
+        env.rd[RD_LLR].push(env.read_of(b));
+    }
+  }
+  env.run_until_quiet(390'000);
+  PCP_CHECK_EQ(env.mem.error_responses(), 0, "error responses");
+}
+
+// a zero-length entry or a list that ends early fails with SG_ERROR, and later transfers still work
+PCP_TEST(sg_errors) {
+  Env env(AxiMemConfig::stress(), 600'000);
+  random_clients(env);
+  for (unsigned variant = 0; variant < 3; variant++) {
+    for (bool write : {false, true}) {
+      Buffer b = env.scatter(env.between(200, 3000), 250);
+      if (variant == 0) {
+        // a zero-length entry in the middle
+        size_t i = b.pieces.size() / 2;
+        env.mem.wr32(b.addr + 16 * i + 8, 0);
+        b.pieces[i].used = 0;
+        b.pieces.resize(i + 1);
+      } else if (variant == 1) {
+        // the last flag on an entry before the buffer is covered
+        size_t i = b.pieces.size() > 1 ? b.pieces.size() - 2 : 0;
+        if (b.pieces.size() == 1) b.len += 1;
+        env.mem.wr32(b.addr + 16 * i + 12, 1);
+        b.pieces.resize(i + 1);
+      } else {
+        // a buffer one byte longer than its list
+        b.len += 1;
+      }
+      if (write) {
+        WrXfer x = env.write_of(b);
+        x.data.resize(b.len);
+        x.status = ST_SG_ERROR;
+        env.wr[WR_ENC_OUT].push(x);
+        env.wr[WR_ENC_OUT].push(env.write_of(env.direct(100, 3)));
+      } else {
+        RdXfer x = env.read_of(b);
+        x.status = ST_SG_ERROR;
+        env.rd[RD_PROF_MASK].push(x);
+        env.rd[RD_PROF_MASK].push(env.read_of(env.direct(100, 3)));
+      }
+    }
+  }
+  random_traffic(env, 3, 30);
+  env.run_until_quiet(590'000);
+}
+
+// cancel during a read, before any data, and during a scattered read
+PCP_TEST(cancel_read) {
+  Env env(AxiMemConfig::stress(), 600'000);
+  random_clients(env);
+  for (int after : {0, 1, 20, 300}) {
+    RdXfer x = env.read_of(env.direct(32768, after % 16));
+    x.status = ST_ABORTED;
+    x.cancel_after = after;
+    env.rd[RD_LLR].push(x);
+    env.rd[RD_LLR].push(env.read_of(env.direct(777, 5)));
+    RdXfer y = env.read_of(env.scatter(6000, 100));
+    y.status = ST_ABORTED;
+    y.cancel_after = after;
+    env.rd[RD_ENC_PAYLOAD].push(y);
+    env.rd[RD_ENC_PAYLOAD].push(env.read_of(env.direct(300, 1)));
+  }
+  random_traffic(env, 3, 20);
+  env.run_until_quiet(590'000);
+}
+
+// a read response with no burst outstanding is taken and trips the design's assertion
+PCP_TEST(unknown_read_id) {
+  Env env(AxiMemConfig::fast(), 10'000);
+  env.rd[RD_LLR].push(env.read_of(env.direct(100, 3)));
+  env.run_until_quiet(5'000);
+  env.mem.inject_read_response(RD_LLR, 1, RESP_OKAY);
+  bool fired = false;
+  try {
+    env.tb.step(20);
+  } catch (TestAbort&) {
+    fired = true;
+  }
+  // the failure this test expects is the design's assertion
+  auto& failures = test_state().failures;
+  bool only_assertion = failures.size() == 1 && failures[0].find("assertion") != std::string::npos;
+  if (only_assertion) failures.clear();
+  check(fired && only_assertion, "unknown read ID assertion fired");
+  PCP_CHECK_EQ(env.mem.fake_taken(), 1, "beats of the unknown response taken");
+}
+
+PCP_TEST(unknown_write_id) {
+  Env env(AxiMemConfig::fast(), 10'000);
+  env.wr[WR_CPL].push(env.write_of(env.direct(32, 0)));
+  env.run_until_quiet(5'000);
+  env.mem.inject_write_response(WR_DEC_RESULT, RESP_OKAY);
+  bool fired = false;
+  try {
+    env.tb.step(20);
+  } catch (TestAbort&) {
+    fired = true;
+  }
+  auto& failures = test_state().failures;
+  bool only_assertion = failures.size() == 1 && failures[0].find("assertion") != std::string::npos;
+  if (only_assertion) failures.clear();
+  check(fired && only_assertion, "unknown write ID assertion fired");
+  PCP_CHECK_EQ(env.mem.fake_taken(), 1, "unknown write response taken");
+}
+
+// reset of the DMA and the memory together in mid-traffic, and of the DMA alone while idle
+PCP_TEST(reset_mid_traffic) {
+  Env env(AxiMemConfig::stress(), 2'000'000);
+  random_clients(env);
+  for (unsigned round = 0; round < 3; round++) {
+    // 32 KB in each direction takes longer than the wait before the reset
+    env.rd[RD_LLR].push(env.read_of(env.direct(32768, round)));
+    env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(32768, round + 7)));
+    random_traffic(env, 6, 25);
+    env.tb.step(300 + env.rand(1200));
+    check(!env.top()->idle_o, "traffic in flight before the reset");
+    env.reset_all();
+    check(env.top()->idle_o, "idle_o after reset");
+  }
+  random_traffic(env, 4, 25);
+  env.run_until_quiet(1'000'000);
+  // the block alone, once idle
+  env.tb.reset_block(3, true);
+  random_traffic(env, 4, 25);
+  env.run_until_quiet(800'000);
+}
+
+// a combining read waits until the requested combining write-back has reported done
+PCP_TEST(comb_order) {
+  if (!kCombine) {
+    // the combining clients are tied off in this build
+    Env env(AxiMemConfig::fast(), 10'000);
+    env.top()->rd_req_valid_i = 1u << RD_COMB;
+    env.top()->wr_req_valid_i = 1u << WR_COMB;
+    env.top()->eval();
+    PCP_CHECK_EQ(env.top()->rd_req_ready_o >> RD_COMB & 1, 0, "combining read request ready");
+    PCP_CHECK_EQ(env.top()->wr_req_ready_o >> WR_COMB & 1, 0, "combining write request ready");
+    return;
+  }
+  Env env(AxiMemConfig::stress(), 400'000);
+  bool write_done = false;
+  unsigned early_reads = 0;
+  env.mem.on_access = [&](const AxiAccess& a) {
+    if (!a.write && a.id == RD_COMB && !write_done) early_reads++;
+  };
+  for (unsigned round = 0; round < 3; round++) {
+    write_done = false;
+    Buffer buf = env.direct(env.between(100, 4000), env.rand(16));
+    WrXfer w = env.write_of(buf);
+    w.on_done = [&](unsigned) { write_done = true; };
+    RdXfer r;
+    r.buf = buf;
+    r.expect = w.data;
+    env.mem.hold_writes(1u << WR_COMB);
+    env.wr[WR_COMB].push(w);
+    env.tb.step(5);
+    env.rd[RD_COMB].push(r);
+    // other clients keep moving meanwhile
+    env.rd[RD_LLR].push(env.read_of(env.direct(2000, 3)));
+    env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(2000, 3)));
+    env.tb.wait_until([&] { return env.rd[RD_LLR].completed() == round + 1; }, 50'000, "an unrelated read");
+    env.tb.step(200);
+    check(env.rd[RD_COMB].completed() == round, "combining read held behind the write-back");
+    env.mem.hold_writes(0);
+    env.run_until_quiet(100'000);
+  }
+  PCP_CHECK_EQ(early_reads, 0, "combining reads issued before the write-back was done");
+}
+
+int main(int argc, char** argv) { return run_tests("dma", argc, argv); }

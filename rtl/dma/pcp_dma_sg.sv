@@ -1,0 +1,115 @@
+`include "pcp_assert.svh"
+
+module pcp_dma_sg
+  import pcp_pkg::*;
+  import pcp_dma_pkg::*;
+(
+  input  logic      clk_i,
+  input  logic      rst_ni,
+
+  // transfer start, and stop after an error or cancel
+  input  logic      start_i,
+  input  dma_req_t  req_i,
+  input  logic      stop_i,
+
+  // entry fetch through the read engine
+  output logic      fetch_valid_o,
+  output addr_t     fetch_addr_o,
+  input  logic      fetch_grant_i,
+  input  logic      entry_valid_i,
+  // reserved bits of an entry are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sg_entry_t entry_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic      entry_err_i,
+
+  // pieces of the buffer in order
+  output logic      piece_valid_o,
+  output piece_t    piece_o,
+  input  logic      piece_ready_i,
+
+  output logic      dma_error_o,
+  output logic      sg_error_o,
+  output logic      idle_o
+);
+
+  addr_t     list_q;
+  xfer_len_t remain_q;
+  logic      more_q;
+  logic      pending_q;
+  logic      piece_valid_q;
+  piece_t    piece_q;
+
+  logic      entry_ok;
+  logic      entry_covers;
+  xfer_len_t entry_take;
+  logic [XFER_LEN_W:0] entry_left;
+
+  // an entry is fetched only after the previous one has shown no last flag
+  assign fetch_valid_o = more_q && !pending_q && !piece_valid_q && !stop_i;
+  assign fetch_addr_o  = {list_q[AXI_ADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
+
+  assign entry_left   = {1'b0, remain_q} - {1'b0, entry_i.len};
+  assign entry_covers = entry_left[XFER_LEN_W] || (entry_left == '0);
+  assign entry_take   = entry_covers ? remain_q : entry_i.len;
+  assign entry_ok     = entry_valid_i && !stop_i && !entry_err_i && (entry_i.len != '0) &&
+                        (entry_covers || !entry_i.last);
+
+  assign dma_error_o = entry_valid_i && !stop_i && entry_err_i;
+  assign sg_error_o  = entry_valid_i && !stop_i && !entry_err_i &&
+                       ((entry_i.len == '0) || (!entry_covers && entry_i.last));
+
+  assign piece_valid_o = piece_valid_q;
+  assign piece_o       = piece_q;
+  assign idle_o        = !more_q && !pending_q && !piece_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_q        <= '0;
+      remain_q      <= '0;
+      more_q        <= 1'b0;
+      pending_q     <= 1'b0;
+      piece_valid_q <= 1'b0;
+      piece_q       <= '0;
+    end else begin
+      if (start_i) begin
+        list_q        <= req_i.addr;
+        remain_q      <= req_i.len;
+        more_q        <= req_i.sg;
+        piece_valid_q <= !req_i.sg;
+        piece_q       <= '{addr: req_i.addr, len: req_i.len, last: 1'b1};
+      end else if (stop_i) begin
+        more_q        <= 1'b0;
+        piece_valid_q <= 1'b0;
+      end else begin
+        if (fetch_grant_i) begin
+          list_q <= list_q + AXI_ADDR_W'(SG_ENTRY_BYTES);
+        end
+        if (piece_valid_q && piece_ready_i) begin
+          piece_valid_q <= 1'b0;
+        end
+        if (entry_valid_i) begin
+          more_q <= entry_ok && !entry_covers;
+        end
+        if (entry_ok) begin
+          remain_q      <= entry_covers ? '0 : entry_left[XFER_LEN_W-1:0];
+          piece_valid_q <= 1'b1;
+          piece_q       <= '{addr: entry_i.addr, len: entry_take, last: entry_covers};
+        end
+      end
+
+      if (fetch_grant_i) begin
+        pending_q <= 1'b1;
+      end else if (entry_valid_i) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  `PCP_ASSERT(start_idle_a, start_i |-> !pending_q, clk_i, rst_ni)
+  `PCP_ASSERT(start_len_a, start_i |-> (req_i.len != '0), clk_i, rst_ni)
+  `PCP_ASSERT(grant_valid_a, fetch_grant_i |-> fetch_valid_o, clk_i, rst_ni)
+  `PCP_ASSERT(entry_pending_a, entry_valid_i |-> pending_q, clk_i, rst_ni)
+  `PCP_ASSERT(entry_slot_a, entry_ok |-> !piece_valid_q, clk_i, rst_ni)
+
+endmodule
