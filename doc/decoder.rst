@@ -151,8 +151,11 @@ reports ``LIST_USED`` of 1 and ``ATTEMPTS`` of 1 for an OK job.
 Node latencies and the bound
 ----------------------------
 
-The sequencer charges each step of the schedule a number of cycles. With
-W(N_v) = ceil(N_v / (2·LANES)), the stated latencies are:
+The sequencer charges each step of the schedule a number of cycles. A step
+that enters a node is charged the cycles in which it issues. A node
+decoder is charged its latency, the number of cycles from its first cycle to
+the first cycle in which a step that uses its partial sum can start. With
+W(N_v) = ceil(N_v / (2·LANES)), the charges are:
 
 .. list-table::
    :header-rows: 1
@@ -163,21 +166,23 @@ W(N_v) = ceil(N_v / (2·LANES)), the stated latencies are:
      - ceil(N_v / LANES)
    * - rate-0
      - 1
-   * - rate-1
-     - W(N_v) + 2
+   * - rate-1, N_v up to 128
+     - W(N_v)
+   * - rate-1, N_v of 256 and above
+     - max(W(N_v), 3)
    * - REP
      - W(N_v) + 4
    * - SPC
      - W(N_v) + 4
    * - REP-SPC
-     - 4
-   * - leaf IF
      - 2
+   * - leaf IF
+     - 1
 
 The bound of a schedule is the sum of these charges over every step of the
 tree. For example, the tree of N = 64 whose root is internal with a rate-0
 left child and a rate-1 right child has two steps of ceil(32/64) = 1 cycle
-and the two leaves, so its bound is 1 + 1 + 1 + (1 + 2) = 6 cycles.
+and the two leaves, so its bound is 1 + 1 + 1 + 1 = 4 cycles.
 
 Decode cycles are counted from the cycle in which the job's first step is
 issued to the cycle in which its last node step ends, and summed over
@@ -197,19 +202,24 @@ the pair (``PROFILE_ID``, ``N_LOG2``).
 
 A lookup that hits pins the profile's slots and skips the mask read and the
 compile. A lookup that misses reads the mask, classifies the tree, and writes
-the records into slots taken from the unpinned ones, least recently used
-first. Taking a slot that belongs to another profile invalidates that whole
+the records into slots taken from the unpinned ones. A slot that holds no
+valid profile is taken first, otherwise the least recently used one, and a
+hit refreshes every slot of its profile. Taking a slot that belongs to another profile invalidates that whole
 profile. If too few unpinned slots exist, the compile waits until a job
 retires. A profile's tag becomes valid only after its last record and its
 last mask word have been written, so an error or abort during the compile
 leaves no profile behind. The compiling job still uses its records.
 
 The number of clear mask bits is stored with the profile. A job whose K
-differs from it completes INVALID, on a hit as on a miss.
+differs from it completes INVALID, on a hit as on a miss. A compile that fails,
+or whose job's K differs from the count, returns its pins at once, so the job
+carries no slots. The profile of a job whose K differs still becomes valid,
+because the count belongs to the mask.
 
 PROFILE_FLUSH clears every tag at once. A job that holds slots at that moment
 keeps reading them, and a compile in progress finishes for its own job, but
-neither profile can be hit again. Pins are released when their job retires,
+neither profile can be hit again. A flush at any time from a job's lookup to the end
+of its compile keeps that profile from becoming valid. Pins are released when their job retires,
 whatever its status.
 
 Decode job flow

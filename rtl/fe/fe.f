@@ -1,0 +1,2 @@
+rtl/fe/pcp_chan_mem.sv
+rtl/fe/pcp_llr_fe.sv

@@ -1,0 +1,332 @@
+`include "pcp_assert.svh"
+
+module pcp_llr_fe
+  import pcp_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+
+  // jobs from the profile stage
+  input  logic                                job_valid_i,
+  output logic                                job_ready_o,
+  input  dec_token_t                          job_i,
+
+  // loaded jobs to the decode core
+  output logic                                job_valid_o,
+  input  logic                                job_ready_i,
+  output dec_token_t                          job_o,
+
+  input  logic [JOB_SLOTS-1:0]                abort_i,
+  input  retire_t                             retire_i,
+
+  // llr input client
+  output logic                                rd_req_valid_o,
+  input  logic                                rd_req_ready_i,
+  output dma_req_t                            rd_req_o,
+  output logic                                rd_cancel_o,
+  input  logic                                rd_beat_valid_i,
+  output logic                                rd_beat_ready_o,
+  input  dma_rd_beat_t                        rd_beat_i,
+
+  // channel buffer port for the decode core, RAM_RD_LAT cycles
+  input  logic                                ch_rd_en_i,
+  input  logic                                ch_rd_buf_i,
+  input  logic [CH_ADDR_W-1:0]                ch_rd_addr_i,
+  output logic [1:0][LANES-1:0][CH_W-1:0]     ch_rd_data_o
+);
+
+  localparam int unsigned CHUNK        = BEAT_BYTES;
+  localparam int unsigned CHUNK_LOG2   = $clog2(CHUNK);
+  localparam int unsigned GROUPS       = LANES / CHUNK;
+  localparam int unsigned GROUP_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned CHUNK_IDX_W  = N_MAX_LOG2 - CHUNK_LOG2;
+  localparam int unsigned POS_W        = N_MAX_LOG2 + 2;
+
+  if (LANES < CHUNK) begin : g_lanes_check
+    $error("pcp_llr_fe needs at least 16 lanes");
+  end
+
+  typedef enum logic [2:0] {
+    F_IDLE,
+    F_BUF,
+    F_REQ,
+    F_LOAD,
+    F_FINAL,
+    F_OUT
+  } fe_state_e;
+
+  fe_state_e             state_q;
+  dec_token_t            tok_q;
+  logic [1:0]            owned_q;
+  logic                  killed_q;
+  logic                  seen_last_q;
+  logic                  aborted;
+  logic                  free_buf;
+  logic [15:0]           beats_total;
+  logic [15:0]           beats_q;
+  logic [CHUNK_IDX_W:0]  chunk_q;
+  logic [CHUNK_IDX_W:0]  chunks_total;
+  logic [CHUNK_IDX_W:0]  first_chunk;
+  logic [POS_W-1:0]      start_pos;
+  logic [POS_W-1:0]      end_pos;
+  logic [3:0]            skew;
+
+  assign aborted      = abort_i[tok_q.job.id];
+  assign free_buf     = owned_q[0];
+  assign chunks_total = (CHUNK_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(CHUNK_LOG2));
+  assign start_pos    = tok_q.job.flags.puncture ?
+                        (POS_W'(1) << tok_q.job.n_log2) - POS_W'(tok_q.job.e_len) : '0;
+  assign end_pos      = start_pos + POS_W'(tok_q.job.e_len);
+  assign first_chunk  = (CHUNK_IDX_W + 1)'(start_pos >> CHUNK_LOG2);
+  assign skew         = 4'(start_pos);
+  assign beats_total  = (tok_q.job.e_len + 16'd15) >> CHUNK_LOG2;
+
+  // request
+  assign rd_req_valid_o = (state_q == F_REQ);
+  assign rd_req_o.addr  = tok_q.job.in_addr;
+  assign rd_req_o.len   = 32'(tok_q.job.e_len);
+  assign rd_req_o.sg    = tok_q.job.flags.in_sg;
+  assign rd_cancel_o    = ((state_q == F_LOAD) || (state_q == F_FINAL)) && !seen_last_q && killed_q;
+
+  // chunk of sixteen positions per cycle
+  logic       need_beat;
+  logic       chunk_go;
+  logic       beat_take;
+  logic       beat_error;
+  beat_t      prev_q;
+  beat_t      cur_beat;
+  logic [2*CHUNK-1:0][7:0] pair;
+  logic [CHUNK-1:0][CH_W-1:0] chunk_llr;
+
+  assign need_beat = (chunk_q >= first_chunk) && (beats_q < beats_total);
+  assign beat_error = rd_beat_valid_i && rd_beat_i.status != ST_OK;
+  assign chunk_go  = (state_q == F_LOAD) && !aborted && (chunk_q < chunks_total) &&
+                     (!need_beat || (rd_beat_valid_i && !beat_error));
+  assign cur_beat  = need_beat ? rd_beat_i.data : '0;
+  assign pair      = {cur_beat, prev_q};
+
+  assign rd_beat_ready_o = ((state_q == F_LOAD) && need_beat && (chunk_q < chunks_total)) ||
+                           ((state_q == F_FINAL) && !seen_last_q);
+  assign beat_take       = rd_beat_valid_i && rd_beat_ready_o;
+
+  always_comb begin
+    for (int j = 0; j < CHUNK; j++) begin
+      logic [POS_W-1:0]        pos;
+      logic signed [7:0]       value;
+      pos   = POS_W'({chunk_q, CHUNK_LOG2'(0)}) + POS_W'(j);
+      value = pair[CHUNK + j - 32'(skew)];
+      if (pos >= start_pos && pos < end_pos) begin
+        if (value > 8'sd31) begin
+          chunk_llr[j] = CH_W'(31);
+        end else if (value < -8'sd31) begin
+          chunk_llr[j] = CH_W'(-31);
+        end else begin
+          chunk_llr[j] = CH_W'(value);
+        end
+      end else begin
+        chunk_llr[j] = tok_q.job.flags.puncture ? CH_W'(0) : CH_W'(31);
+      end
+    end
+  end
+
+  // place chunks into half words
+  logic                              chunk_valid_q;
+  logic [CHUNK-1:0][CH_W-1:0]        chunk_data_q;
+  logic [CHUNK_IDX_W:0]              chunk_idx_q;
+  logic [CHUNK_IDX_W:0]              half_chunks;
+  logic                              chunk_half;
+  logic [CHUNK_IDX_W:0]              chunk_in_half;
+  logic [GROUP_W-1:0]                chunk_group;
+  logic                              word_end;
+  logic [GROUPS-1:0][CHUNK-1:0][CH_W-1:0] word_q;
+  logic [GROUPS-1:0][CHUNK-1:0][CH_W-1:0] word_next;
+  logic                              wr_en_q;
+  logic                              wr_half_q;
+  logic [CH_ADDR_W-1:0]              wr_addr_q;
+  logic [LANES-1:0][CH_W-1:0]        wr_data_q;
+
+  assign half_chunks   = chunks_total >> 1;
+  assign chunk_half    = (chunk_idx_q >= half_chunks);
+  assign chunk_in_half = chunk_half ? chunk_idx_q - half_chunks : chunk_idx_q;
+  assign chunk_group   = GROUP_W'(chunk_in_half & (CHUNK_IDX_W + 1)'(GROUPS - 1));
+  assign word_end      = (32'(chunk_group) == GROUPS - 1) || (chunk_in_half + 1'b1 == half_chunks);
+
+  always_comb begin
+    word_next = word_q;
+    word_next[chunk_group] = chunk_data_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chunk_valid_q <= 1'b0;
+      wr_en_q       <= 1'b0;
+    end else begin
+      chunk_valid_q <= chunk_go;
+      wr_en_q       <= chunk_valid_q && word_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chunk_go) begin
+      chunk_data_q <= chunk_llr;
+      chunk_idx_q  <= chunk_q;
+    end
+    if (state_q == F_IDLE) begin
+      word_q <= '0;
+    end else if (chunk_valid_q) begin
+      word_q <= word_end ? '0 : word_next;
+    end
+    if (chunk_valid_q && word_end) begin
+      wr_half_q <= chunk_half;
+      wr_addr_q <= CH_ADDR_W'(chunk_in_half >> (LANES_LOG2 - CHUNK_LOG2));
+      wr_data_q <= word_next;
+    end
+  end
+
+  pcp_chan_mem u_chan_mem (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_en_i   (wr_en_q),
+    .wr_buf_i  (tok_q.buf_id),
+    .wr_half_i (wr_half_q),
+    .wr_addr_i (wr_addr_q),
+    .wr_data_i (wr_data_q),
+    .rd_en_i   (ch_rd_en_i),
+    .rd_buf_i  (ch_rd_buf_i),
+    .rd_addr_i (ch_rd_addr_i),
+    .rd_data_o (ch_rd_data_o)
+  );
+
+  // job control
+  logic loaded;
+  assign loaded = (chunk_q == chunks_total) && !chunk_valid_q && !wr_en_q;
+
+  assign job_ready_o = (state_q == F_IDLE);
+  assign job_valid_o = (state_q == F_OUT);
+  assign job_o       = tok_q;
+
+  logic take_buf;
+  assign take_buf = (state_q == F_BUF) && !aborted && (owned_q != 2'b11);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= F_IDLE;
+      owned_q      <= '0;
+      killed_q     <= 1'b0;
+      seen_last_q  <= 1'b0;
+      beats_q      <= '0;
+      chunk_q      <= '0;
+      prev_q       <= '0;
+    end else begin
+      if (retire_i.valid && retire_i.buf_valid) begin
+        owned_q[retire_i.buf_id] <= 1'b0;
+      end
+      if (take_buf) begin
+        owned_q[free_buf] <= 1'b1;
+      end
+      if (beat_take) begin
+        beats_q <= beats_q + 1'b1;
+        if (rd_beat_i.last) begin
+          seen_last_q <= 1'b1;
+        end
+      end
+      if (chunk_go) begin
+        chunk_q <= chunk_q + 1'b1;
+        if (need_beat) begin
+          prev_q <= rd_beat_i.data;
+        end
+      end
+      case (state_q)
+        F_IDLE: begin
+          if (job_valid_i) begin
+            killed_q     <= 1'b0;
+            seen_last_q  <= 1'b0;
+            beats_q      <= '0;
+            chunk_q      <= '0;
+            prev_q       <= '0;
+            if (job_i.status != ST_OK || job_i.job.flags.combine) begin
+              state_q <= F_OUT;
+            end else begin
+              state_q <= F_BUF;
+            end
+          end
+        end
+        F_BUF: begin
+          if (aborted) begin
+            state_q <= F_OUT;
+          end else if (take_buf) begin
+            state_q <= F_REQ;
+          end
+        end
+        F_REQ: begin
+          if (rd_req_ready_i) begin
+            state_q <= F_LOAD;
+          end
+        end
+        F_LOAD: begin
+          if (beat_take && rd_beat_i.status != ST_OK) begin
+            state_q <= F_OUT;
+          end else if (aborted) begin
+            killed_q <= 1'b1;
+            state_q  <= (seen_last_q || (beat_take && rd_beat_i.last)) ? F_OUT : F_FINAL;
+          end else if (loaded) begin
+            state_q <= seen_last_q ? F_OUT : F_FINAL;
+          end
+        end
+        F_FINAL: begin
+          if (seen_last_q || (beat_take && rd_beat_i.last)) begin
+            state_q <= F_OUT;
+          end
+        end
+        F_OUT: begin
+          if (job_ready_i) begin
+            state_q <= F_IDLE;
+          end
+        end
+        default: state_q <= F_IDLE;
+      endcase
+    end
+  end
+
+  // token
+  always_ff @(posedge clk_i) begin
+    if (job_valid_i && job_ready_o) begin
+      tok_q           <= job_i;
+      tok_q.buf_valid <= 1'b0;
+      tok_q.buf_id    <= 1'b0;
+      if (job_i.status == ST_OK && job_i.job.flags.combine) begin
+        tok_q.status <= ST_UNSUPPORTED;
+      end
+    end else begin
+      if (take_buf) begin
+        tok_q.buf_valid <= 1'b1;
+        tok_q.buf_id    <= free_buf;
+      end
+      if (beat_take && rd_beat_i.status != ST_OK && tok_q.status == ST_OK) begin
+        tok_q.status <= rd_beat_i.status;
+      end else if ((state_q == F_BUF || state_q == F_LOAD || state_q == F_FINAL) && aborted &&
+                   tok_q.status == ST_OK) begin
+        tok_q.status <= ST_ABORTED;
+      end
+    end
+  end
+
+  // the slot half of retire belongs to the profile cache
+  logic unused_retire;
+  assign unused_retire = ^retire_i.slots;
+
+  // checks
+  `PCP_ASSERT_HANDSHAKE(job_in_hs_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(job_out_hs_a, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(req_hs_a, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
+  `PCP_ASSERT(retire_owned_a, !(retire_i.valid && retire_i.buf_valid) || owned_q[retire_i.buf_id],
+              clk_i, rst_ni)
+  `PCP_ASSERT(take_free_a, !take_buf || !owned_q[free_buf], clk_i, rst_ni)
+  `PCP_ASSERT(write_owned_a, !wr_en_q || (owned_q[tok_q.buf_id] && tok_q.buf_valid), clk_i, rst_ni)
+  `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16, clk_i, rst_ni)
+  `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i, rst_ni)
+  `PCP_ASSERT(no_beat_after_last_a, !beat_take || !seen_last_q, clk_i, rst_ni)
+  `PCP_ASSERT(out_buffer_a, !job_valid_o || job_o.status != ST_OK || job_o.buf_valid, clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/prof/pcp_prof_cache.sv
+rtl/prof/pcp_prof_mask.sv
+rtl/prof/pcp_prof_tree.sv
+rtl/prof/pcp_prof_walk.sv
+rtl/prof/pcp_prof.sv

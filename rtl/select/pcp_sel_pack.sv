@@ -1,0 +1,128 @@
+`include "pcp_assert.svh"
+
+module pcp_sel_pack
+  import pcp_pkg::*;
+#(
+  localparam int unsigned CNT_W = LANES_LOG2 + 1
+) (
+  input  logic               clk_i,
+  input  logic               rst_ni,
+
+  input  logic               clear_i,
+  input  logic [15:0]        payload_len_i,
+
+  // information bits of one word, low end first
+  input  logic               in_valid_i,
+  output logic               in_ready_o,
+  input  logic [LANES-1:0]   in_bits_i,
+  input  logic [CNT_W-1:0]   in_count_i,
+
+  // emit the partial last word
+  input  logic               tail_i,
+  output logic               empty_o,
+
+  // payload words, out_bits_o valid bits in the low end
+  output logic               out_valid_o,
+  input  logic               out_ready_i,
+  output logic [LANES-1:0]   out_word_o,
+  output logic [CNT_W-1:0]   out_bits_o,
+
+  // the last CRC_MAX information bits, the newest in the top bit
+  output logic [CRC_MAX-1:0] window_o
+);
+
+  logic [15:0]            base_q;
+  logic [2*LANES-1:0]     acc_q;
+  logic [LANES_LOG2-1:0]  fill_q;
+  logic                   out_valid_q;
+  logic [LANES-1:0]       out_word_q;
+  logic [CNT_W-1:0]       out_bits_q;
+  logic [CRC_MAX-1:0]     window_q;
+
+  logic                   accept;
+  logic [CNT_W-1:0]       pay_cnt;
+  logic [15:0]            pay_left;
+  logic [LANES-1:0]       pay_bits;
+  logic [2*LANES-1:0]     sum;
+  logic [CNT_W:0]         fill_new;
+  logic                   full_word;
+  logic                   tail_emit;
+
+  assign in_ready_o = !out_valid_q || out_ready_i;
+  assign accept     = in_valid_i && in_ready_o;
+  assign tail_emit  = tail_i && !in_valid_i && in_ready_o && (fill_q != '0);
+
+  // payload bits of this word
+  assign pay_left = (base_q < payload_len_i) ? (payload_len_i - base_q) : '0;
+  assign pay_cnt  = (pay_left < 16'(in_count_i)) ? CNT_W'(pay_left) : in_count_i;
+
+  always_comb begin
+    for (int x = 0; x < LANES; x++) begin
+      pay_bits[x] = in_bits_i[x] && (CNT_W'(x) < pay_cnt);
+    end
+  end
+
+  assign sum       = acc_q | ((2*LANES)'(pay_bits) << fill_q);
+  assign fill_new  = (CNT_W + 1)'(fill_q) + (CNT_W + 1)'(pay_cnt);
+  assign full_word = (fill_new >= (CNT_W + 1)'(LANES));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q      <= '0;
+      acc_q       <= '0;
+      fill_q      <= '0;
+      out_valid_q <= 1'b0;
+      window_q    <= '0;
+    end else if (clear_i) begin
+      base_q      <= '0;
+      acc_q       <= '0;
+      fill_q      <= '0;
+      out_valid_q <= 1'b0;
+      window_q    <= '0;
+    end else begin
+      if (out_valid_q && out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (accept) begin
+        base_q   <= base_q + 16'(in_count_i);
+        window_q <= CRC_MAX'({in_bits_i, window_q} >> in_count_i);
+        if (full_word) begin
+          out_valid_q <= 1'b1;
+          acc_q       <= sum >> LANES;
+          fill_q      <= LANES_LOG2'(fill_new - (CNT_W + 1)'(LANES));
+        end else begin
+          acc_q  <= sum;
+          fill_q <= LANES_LOG2'(fill_new);
+        end
+      end else if (tail_emit) begin
+        out_valid_q <= 1'b1;
+        acc_q       <= '0;
+        fill_q      <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept && full_word) begin
+      out_word_q <= sum[LANES-1:0];
+      out_bits_q <= CNT_W'(LANES);
+    end else if (tail_emit) begin
+      out_word_q <= acc_q[LANES-1:0];
+      out_bits_q <= CNT_W'(fill_q);
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_word_o  = out_word_q;
+  assign out_bits_o  = out_bits_q;
+  assign empty_o     = (fill_q == '0) && !out_valid_q;
+  assign window_o    = window_q;
+
+  `PCP_ASSERT_HANDSHAKE(in_hs_a, in_valid_i && !clear_i, in_ready_o, {in_bits_i, in_count_i},
+                        clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o && !clear_i, out_ready_i, {out_word_o, out_bits_o},
+                        clk_i, rst_ni)
+  `PCP_ASSERT(acc_clean_a, (acc_q >> fill_q) == '0, clk_i, rst_ni)
+  `PCP_ASSERT(count_range_a, !in_valid_i || in_count_i <= CNT_W'(LANES), clk_i, rst_ni)
+
+endmodule

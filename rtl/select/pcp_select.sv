@@ -1,0 +1,532 @@
+`include "pcp_assert.svh"
+
+module pcp_select
+  import pcp_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  // decoded jobs from the core
+  input  logic                   job_valid_i,
+  output logic                   job_ready_o,
+  input  dec_token_t             job_i,
+
+  // finished jobs to the queue, after the result's last write response
+  output logic                   done_valid_o,
+  input  logic                   done_ready_i,
+  output dec_token_t             done_o,
+
+  input  logic [JOB_SLOTS-1:0]   abort_i,
+  output logic                   wb_start_valid_o,
+  output job_id_t                wb_start_id_o,
+
+  // codeword port of the core
+  output logic                   cw_rd_en_o,
+  output logic [CW_ADDR_W-1:0]   cw_rd_addr_o,
+  input  logic [LANES-1:0]       cw_rd_data_i,
+  output logic                   sel_release_o,
+
+  // mask port of the profile cache
+  output logic                   mask_rd_en_o,
+  output logic [MASK_ADDR_W-1:0] mask_rd_addr_o,
+  input  logic [LANES-1:0]       mask_rd_data_i,
+
+  // result write client
+  output logic                   wr_req_valid_o,
+  input  logic                   wr_req_ready_i,
+  output dma_req_t               wr_req_o,
+  output logic                   wr_beat_valid_o,
+  input  logic                   wr_beat_ready_i,
+  output dma_wr_beat_t           wr_beat_o,
+  input  logic                   wr_done_valid_i,
+  output logic                   wr_done_ready_o,
+  input  status_e                wr_done_status_i
+);
+
+  localparam int unsigned CNT_W       = LANES_LOG2 + 1;
+  localparam int unsigned WORD_IDX_W  = N_MAX_LOG2 - LANES_LOG2;
+  localparam int unsigned LINE_WORDS  = AXI_DATA_W / LANES;
+  localparam int unsigned LW_W        = (LINE_WORDS > 1) ? $clog2(LINE_WORDS) : 1;
+  localparam int unsigned LINE_ADDR_W = N_MAX_LOG2 - $clog2(AXI_DATA_W);
+  localparam int unsigned LINES       = 1 << LINE_ADDR_W;
+  localparam int unsigned EXTRACT_LAT = 5;
+  localparam int unsigned FIFO_DEPTH  = CW_RD_LAT + EXTRACT_LAT + 2;
+  localparam int unsigned FIFO_CNT_W  = $clog2(FIFO_DEPTH + 1);
+
+  if (LANES > AXI_DATA_W || LANES < 16) begin : g_lanes_check
+    $error("pcp_select supports 16 to 128 lanes");
+  end
+
+  typedef enum logic [2:0] {
+    A_IDLE,
+    A_RUN,
+    A_TAIL,
+    A_FLUSH,
+    A_CRC,
+    A_DRAIN,
+    A_PUSH
+  } sel_state_e;
+
+  typedef struct packed {
+    dec_token_t token;
+    logic       uses_buf;
+  } handoff_t;
+
+  sel_state_e        state_q;
+  dec_token_t        tok_q;
+  logic              uses_q;
+  logic              res_busy_q;
+  logic              released_q;
+  logic [31:0]       cycles_q;
+  logic              counting_q;
+  logic              aborted;
+  logic [15:0]       payload_len;
+  logic [WORD_IDX_W:0] words;
+  logic [LANES-1:0]  lane_valid;
+
+  logic              handoff_in_ready;
+  logic              handoff_push;
+  logic              res_free;
+  logic              take;
+
+  assign aborted     = abort_i[tok_q.job.id];
+  assign payload_len = tok_q.job.k_len - 16'(tok_q.job.crc_len);
+  assign words       = (tok_q.job.n_log2 > 4'(LANES_LOG2)) ?
+                       (WORD_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(LANES_LOG2)) :
+                       (WORD_IDX_W + 1)'(1);
+
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      lane_valid[j] = (tok_q.job.n_log2 >= 4'(LANES_LOG2)) || (j < (32'(1) << tok_q.job.n_log2));
+    end
+  end
+
+  // the result buffer is taken at the start of a selection and freed with its last beat
+  assign job_ready_o = (state_q == A_IDLE) && handoff_in_ready && !res_busy_q;
+  assign take        = job_valid_i && job_ready_o;
+
+  // codeword and mask reads, the mask one cycle later to align the latencies
+  logic [WORD_IDX_W:0]    rd_next_q;
+  logic                   rd_issue;
+  logic [FIFO_CNT_W-1:0]  inflight_q;
+  logic [FIFO_CNT_W-1:0]  fifo_count;
+  logic                   mask_en_q;
+  logic [MASK_ADDR_W-1:0] mask_addr_q;
+  logic [CW_RD_LAT-1:0]   cw_pipe_q;
+  logic [CW_RD_LAT-1:0]   cw_last_q;
+
+  assign rd_issue     = (state_q == A_RUN) && (rd_next_q < words) &&
+                        ((inflight_q + fifo_count) < FIFO_CNT_W'(FIFO_DEPTH));
+  assign cw_rd_en_o   = rd_issue;
+  assign cw_rd_addr_o = CW_ADDR_W'(rd_next_q);
+  assign mask_rd_en_o   = mask_en_q;
+  assign mask_rd_addr_o = mask_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_en_q <= 1'b0;
+      cw_pipe_q <= '0;
+      cw_last_q <= '0;
+    end else begin
+      mask_en_q <= rd_issue;
+      cw_pipe_q <= {cw_pipe_q[CW_RD_LAT-2:0], rd_issue};
+      cw_last_q <= {cw_last_q[CW_RD_LAT-2:0], rd_issue && (rd_next_q + 1'b1 == words)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_issue) begin
+      mask_addr_q <= {tok_q.prof.order[0], WORD_IDX_W'(rd_next_q)};
+    end
+  end
+
+  // information bit extraction
+  logic              ext_valid;
+  logic              ext_last;
+  logic [LANES-1:0]  ext_cw;
+  logic [LANES-1:0]  ext_bits;
+  logic [CNT_W-1:0]  ext_count;
+
+  pcp_sel_extract u_extract (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (cw_pipe_q[CW_RD_LAT-1]),
+    .last_i  (cw_last_q[CW_RD_LAT-1]),
+    .cw_i    (cw_rd_data_i & lane_valid),
+    .mask_i  (mask_rd_data_i | ~lane_valid),
+    .valid_o (ext_valid),
+    .last_o  (ext_last),
+    .cw_o    (ext_cw),
+    .bits_o  (ext_bits),
+    .count_o (ext_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + FIFO_CNT_W'(rd_issue) - FIFO_CNT_W'(ext_valid);
+    end
+  end
+
+  typedef struct packed {
+    logic             last;
+    logic [LANES-1:0] cw;
+    logic [LANES-1:0] bits;
+    logic [CNT_W-1:0] count;
+  } word_t;
+
+  // an abort waits for the reads in flight and for the crc to take a word it was offered
+  logic  drain_done;
+  logic  pack_out_valid;
+
+  word_t fifo_in;
+  word_t fifo_out;
+  logic  fifo_in_ready;
+  logic  fifo_out_valid;
+  logic  fifo_pop;
+  logic  fifo_flush;
+
+  assign drain_done    = (inflight_q == '0) && !pack_out_valid;
+  assign fifo_in.last  = ext_last;
+  assign fifo_in.cw    = ext_cw;
+  assign fifo_in.bits  = ext_bits;
+  assign fifo_in.count = ext_count;
+  assign fifo_flush    = (state_q == A_DRAIN) && drain_done;
+
+  pcp_fifo #(
+    .data_t (word_t),
+    .DEPTH  (FIFO_DEPTH)
+  ) u_word_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (fifo_flush),
+    .in_valid_i  (ext_valid),
+    .in_ready_o  (fifo_in_ready),
+    .in_data_i   (fifo_in),
+    .out_valid_o (fifo_out_valid),
+    .out_ready_i (fifo_pop),
+    .out_data_o  (fifo_out),
+    .count_o     (fifo_count)
+  );
+
+  // payload packing and crc
+  logic               pack_in_ready;
+  logic               pack_empty;
+  logic               pack_out_ready;
+  logic [LANES-1:0]   pack_out_word;
+  logic [CNT_W-1:0]   pack_out_bits;
+  logic [CRC_MAX-1:0] window;
+  logic               crc_on;
+  logic               crc_ready;
+  logic               crc_idle;
+  logic [CRC_MAX-1:0] crc_value;
+  logic               pack_clear;
+
+  assign crc_on         = (tok_q.job.crc_len != '0);
+  assign pack_clear     = take || fifo_flush;
+  assign fifo_pop       = (state_q == A_RUN) && fifo_out_valid && pack_in_ready;
+  assign pack_out_ready = !crc_on || crc_ready;
+
+  pcp_sel_pack u_pack (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (pack_clear),
+    .payload_len_i (payload_len),
+    .in_valid_i    (fifo_pop),
+    .in_ready_o    (pack_in_ready),
+    .in_bits_i     (fifo_out.bits),
+    .in_count_i    (fifo_out.count),
+    .tail_i        (state_q == A_TAIL),
+    .empty_o       (pack_empty),
+    .out_valid_o   (pack_out_valid),
+    .out_ready_i   (pack_out_ready),
+    .out_word_o    (pack_out_word),
+    .out_bits_o    (pack_out_bits),
+    .window_o      (window)
+  );
+
+  pcp_crc_par #(
+    .WIDTH (LANES)
+  ) u_crc (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .init_i       (take && job_i.status == ST_OK && job_i.job.crc_len != '0),
+    .poly_i       (job_i.job.crc_poly),
+    .len_i        (job_i.job.crc_len),
+    .seed_i       (job_i.job.crc_init),
+    .data_valid_i (crc_on && pack_out_valid),
+    .data_ready_o (crc_ready),
+    .data_i       (pack_out_word),
+    .data_bits_i  (pack_out_bits),
+    .idle_o       (crc_idle),
+    .crc_o        (crc_value)
+  );
+
+  logic crc_match;
+
+  always_comb begin
+    crc_match = 1'b1;
+    for (int j = 0; j < CRC_MAX; j++) begin
+      if (5'(j) < tok_q.job.crc_len && crc_value[j] != window[CRC_MAX-1-j]) begin
+        crc_match = 1'b0;
+      end
+    end
+  end
+
+  // result lines of 128 bits
+  logic                          line_in;
+  logic [LANES-1:0]              line_word;
+  logic [LINE_WORDS-1:0][LANES-1:0] line_q;
+  logic [LW_W-1:0]               lw_q;
+  logic [LINE_ADDR_W-1:0]        line_idx_q;
+  logic                          line_full;
+  logic                          line_flush;
+  logic                          res_wr_en_q;
+  logic [LINE_ADDR_W-1:0]        res_wr_addr_q;
+  beat_t                         res_wr_data_q;
+  logic [LINE_WORDS-1:0][LANES-1:0] line_next;
+
+  assign line_in   = tok_q.job.flags.out_codeword ? fifo_pop :
+                     (pack_out_valid && pack_out_ready && state_q != A_DRAIN);
+  assign line_word = tok_q.job.flags.out_codeword ? fifo_out.cw : pack_out_word;
+  assign line_full = (32'(lw_q) == LINE_WORDS - 1);
+  assign line_flush = (state_q == A_FLUSH) && (lw_q != '0);
+
+  always_comb begin
+    line_next = line_q;
+    line_next[lw_q] = line_word;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lw_q        <= '0;
+      line_idx_q  <= '0;
+      res_wr_en_q <= 1'b0;
+    end else if (take) begin
+      lw_q        <= '0;
+      line_idx_q  <= '0;
+      res_wr_en_q <= 1'b0;
+    end else begin
+      res_wr_en_q <= (line_in && line_full) || line_flush;
+      if (line_in) begin
+        lw_q <= line_full ? '0 : lw_q + 1'b1;
+        if (line_full) begin
+          line_idx_q <= line_idx_q + 1'b1;
+        end
+      end else if (line_flush) begin
+        lw_q       <= '0;
+        line_idx_q <= line_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take || (line_in && line_full) || line_flush) begin
+      line_q <= '0;
+    end else if (line_in) begin
+      line_q <= line_next;
+    end
+    if (line_in && line_full) begin
+      res_wr_addr_q <= line_idx_q;
+      res_wr_data_q <= line_next;
+    end else if (line_flush) begin
+      res_wr_addr_q <= line_idx_q;
+      res_wr_data_q <= line_q;
+    end
+  end
+
+  logic                   res_rd_en;
+  logic [LINE_ADDR_W-1:0] res_rd_addr;
+  beat_t                  res_rd_data;
+
+  pcp_ram_1r1w #(
+    .DEPTH   (LINES),
+    .WIDTH   (AXI_DATA_W),
+    .OUT_REG (1'b1)
+  ) u_result_ram (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .wr_en_i   (res_wr_en_q),
+    .wr_addr_i (res_wr_addr_q),
+    .wr_data_i (res_wr_data_q),
+    .rd_en_i   (res_rd_en),
+    .rd_addr_i (res_rd_addr),
+    .rd_data_o (res_rd_data)
+  );
+
+  // job control
+  logic last_popped;
+  assign last_popped = fifo_pop && fifo_out.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q    <= A_IDLE;
+      res_busy_q <= 1'b0;
+      released_q <= 1'b0;
+      rd_next_q  <= '0;
+      uses_q     <= 1'b0;
+      cycles_q   <= '0;
+      counting_q <= 1'b0;
+    end else begin
+      if (res_free) begin
+        res_busy_q <= 1'b0;
+      end
+      if (counting_q && cycles_q != '1) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
+      case (state_q)
+        A_IDLE: begin
+          if (take) begin
+            rd_next_q  <= '0;
+            released_q <= 1'b0;
+            if (job_i.status == ST_OK) begin
+              res_busy_q <= 1'b1;
+              uses_q     <= 1'b1;
+              cycles_q   <= 32'd1;
+              counting_q <= 1'b1;
+              state_q    <= A_RUN;
+            end else begin
+              uses_q  <= 1'b0;
+              state_q <= A_PUSH;
+            end
+          end
+        end
+        A_RUN: begin
+          if (rd_issue) begin
+            rd_next_q <= rd_next_q + 1'b1;
+          end
+          if (aborted) begin
+            counting_q <= 1'b0;
+            state_q    <= A_DRAIN;
+          end else if (last_popped) begin
+            state_q <= A_TAIL;
+          end
+        end
+        A_TAIL: begin
+          if (aborted) begin
+            counting_q <= 1'b0;
+            state_q    <= A_DRAIN;
+          end else if (pack_empty) begin
+            state_q <= A_FLUSH;
+          end
+        end
+        A_FLUSH: begin
+          counting_q <= 1'b0;
+          state_q    <= A_CRC;
+        end
+        A_CRC: begin
+          if (!crc_on || crc_idle) begin
+            state_q <= A_PUSH;
+          end
+        end
+        A_DRAIN: begin
+          if (drain_done) begin
+            state_q <= A_PUSH;
+          end
+        end
+        A_PUSH: begin
+          state_q <= A_IDLE;
+        end
+        default: state_q <= A_IDLE;
+      endcase
+      if (sel_release_o) begin
+        released_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      tok_q          <= job_i;
+      tok_q.crc_ok   <= 1'b0;
+    end else begin
+      case (state_q)
+        A_CRC: begin
+          tok_q.crc_ok        <= crc_on && crc_match;
+          tok_q.select_cycles <= cycles_q;
+        end
+        A_DRAIN: begin
+          tok_q.status        <= ST_ABORTED;
+          tok_q.select_cycles <= cycles_q;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // release the codeword once its last word has been read, or when an abort ends the reads
+  assign sel_release_o = !released_q && (
+                           (cw_pipe_q[CW_RD_LAT-1] && cw_last_q[CW_RD_LAT-1]) ||
+                           ((state_q == A_DRAIN) && drain_done));
+
+  // write-back
+  handoff_t handoff_in;
+  handoff_t handoff_out;
+  logic     handoff_out_valid;
+  logic     handoff_out_ready;
+  logic [1:0] handoff_count;
+
+  assign handoff_push        = (state_q == A_PUSH);
+  assign handoff_in.token    = tok_q;
+  assign handoff_in.uses_buf = uses_q;
+
+  pcp_fifo #(
+    .data_t (handoff_t),
+    .DEPTH  (2)
+  ) u_handoff (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (handoff_push),
+    .in_ready_o  (handoff_in_ready),
+    .in_data_i   (handoff_in),
+    .out_valid_o (handoff_out_valid),
+    .out_ready_i (handoff_out_ready),
+    .out_data_o  (handoff_out),
+    .count_o     (handoff_count)
+  );
+
+  pcp_sel_wb u_wb (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .in_valid_i       (handoff_out_valid),
+    .in_ready_o       (handoff_out_ready),
+    .in_token_i       (handoff_out.token),
+    .in_uses_buf_i    (handoff_out.uses_buf),
+    .done_valid_o     (done_valid_o),
+    .done_ready_i     (done_ready_i),
+    .done_o           (done_o),
+    .abort_i          (abort_i),
+    .wb_start_valid_o (wb_start_valid_o),
+    .wb_start_id_o    (wb_start_id_o),
+    .res_rd_en_o      (res_rd_en),
+    .res_rd_addr_o    (res_rd_addr),
+    .res_rd_data_i    (res_rd_data),
+    .res_free_o       (res_free),
+    .wr_req_valid_o   (wr_req_valid_o),
+    .wr_req_ready_i   (wr_req_ready_i),
+    .wr_req_o         (wr_req_o),
+    .wr_beat_valid_o  (wr_beat_valid_o),
+    .wr_beat_ready_i  (wr_beat_ready_i),
+    .wr_beat_o        (wr_beat_o),
+    .wr_done_valid_i  (wr_done_valid_i),
+    .wr_done_ready_o  (wr_done_ready_o),
+    .wr_done_status_i (wr_done_status_i)
+  );
+
+  // checks
+  `PCP_ASSERT(handoff_count_a, handoff_count <= 2'd2, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(job_in_hs_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
+  `PCP_ASSERT(word_fifo_room_a, !ext_valid || fifo_in_ready, clk_i, rst_ni)
+  `PCP_ASSERT(handoff_room_a, !handoff_push || handoff_in_ready, clk_i, rst_ni)
+  `PCP_ASSERT(buffer_single_owner_a, !(take && job_i.status == ST_OK && res_busy_q), clk_i, rst_ni)
+  `PCP_ASSERT(result_write_owned_a, !res_wr_en_q || res_busy_q, clk_i, rst_ni)
+  `PCP_ASSERT(free_when_busy_a, !res_free || res_busy_q, clk_i, rst_ni)
+  `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words, clk_i, rst_ni)
+  `PCP_ASSERT(line_in_range_a, !res_wr_en_q || 32'(res_wr_addr_q) < LINES, clk_i, rst_ni)
+  `PCP_ASSERT(release_once_a, !(sel_release_o && released_q), clk_i, rst_ni)
+  `PCP_ASSERT(inflight_range_a, inflight_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
+
+endmodule
