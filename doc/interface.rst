@@ -135,10 +135,12 @@ interleave data across clients while each client's bursts return in order.
 
 The master keeps at most 16 read bursts and 8 write bursts outstanding. It
 issues a read burst only when the receiving client has buffer space for all
-of it, so ``m_axi_rready_o`` stays high outside reset. It issues a write
-address only when every beat of that burst is buffered. Write strobes are
-clear for every byte outside the buffer being written. A read or write
-response whose ID matches no outstanding burst is taken and dropped.
+of it, so ``m_axi_rready_o`` stays high from the first cycle after the block
+leaves reset. It issues a write address only when every beat of that burst
+is buffered. Write strobes are clear for every byte outside the buffer being
+written. A read or write response whose ID matches no outstanding burst is
+taken and dropped, and an assertion reports it in simulation, because it can
+only follow a reset of the block alone that broke the rule in Reset.
 
 Registers
 ---------

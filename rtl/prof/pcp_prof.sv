@@ -194,7 +194,7 @@ module pcp_prof
   assign lookup_ok     = (state_q == P_LOOKUP) && (tok_q.status == ST_OK) && !aborted;
   assign weight_match  = (32'(hit_weight) == 32'(tok_q.job.k_len));
   assign pin           = lookup_ok && hit && weight_match;
-  assign compile_start = job_valid_i && job_ready_o;
+  assign compile_start = (state_q == P_LOOKUP);
   assign take          = ((state_q == P_TAKE) && !aborted && victim_valid) ||
                          ((state_q == P_WALK) && !aborted && !walk_done && need_slot &&
                           victim_valid);

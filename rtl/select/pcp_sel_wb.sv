@@ -58,6 +58,7 @@ module pcp_sel_wb
   logic              uses_q;
   logic              req_raised_q;
   logic              aborted;
+  logic              late_abort;
   logic [15:0]       payload_len;
   logic [31:0]       byte_len;
   logic [LINE_ADDR_W:0] beats;
@@ -70,11 +71,13 @@ module pcp_sel_wb
   assign beats       = (LINE_ADDR_W + 1)'((byte_len + 32'd15) >> 4);
 
   // request
-  assign wr_req_valid_o   = (state_q == B_REQ);
+  // an abort registered one cycle late still wins until the request is raised
+  assign late_abort       = (state_q == B_REQ) && !req_raised_q && aborted;
+  assign wr_req_valid_o   = (state_q == B_REQ) && !late_abort;
   assign wr_req_o.addr    = tok_q.job.out_addr;
   assign wr_req_o.len     = byte_len;
   assign wr_req_o.sg      = tok_q.job.flags.out_sg;
-  assign wb_start_valid_o = (state_q == B_REQ) && !req_raised_q;
+  assign wb_start_valid_o = (state_q == B_REQ) && !req_raised_q && !aborted;
   assign wb_start_id_o    = tok_q.job.id;
 
   // result lines into a small beat fifo
@@ -141,7 +144,8 @@ module pcp_sel_wb
   assign done_valid_o = (state_q == B_OUT);
   assign done_o       = tok_q;
   assign res_free_o   = uses_q && (((state_q == B_DATA) && beat_take && fifo_out.last) ||
-                                   ((state_q == B_CHECK) && (tok_q.status != ST_OK || aborted)));
+                                   ((state_q == B_CHECK) && (tok_q.status != ST_OK || aborted)) ||
+                                   late_abort);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,7 +168,9 @@ module pcp_sel_wb
         end
         B_REQ: begin
           req_raised_q <= 1'b1;
-          if (wr_req_ready_i) begin
+          if (late_abort) begin
+            state_q <= B_OUT;
+          end else if (wr_req_ready_i) begin
             state_q <= B_DATA;
           end
         end
@@ -194,7 +200,7 @@ module pcp_sel_wb
   always_ff @(posedge clk_i) begin
     if (in_valid_i && in_ready_o) begin
       tok_q <= in_token_i;
-    end else if (state_q == B_CHECK && tok_q.status == ST_OK && aborted) begin
+    end else if ((state_q == B_CHECK && tok_q.status == ST_OK && aborted) || late_abort) begin
       tok_q.status <= ST_ABORTED;
     end else if (state_q == B_WAIT && wr_done_valid_i && wr_done_status_i != ST_OK) begin
       tok_q.status <= wr_done_status_i;
