@@ -1,0 +1,675 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vpcp_dec_core.h"
+#include "pcp_model.h"
+#include "verilated.h"
+
+#ifndef PCP_LANES
+#define PCP_LANES 64
+#endif
+#ifndef PCP_N_MAX_LOG2
+#define PCP_N_MAX_LOG2 15
+#endif
+
+namespace {
+
+constexpr int kLanes = PCP_LANES;
+constexpr int kNMaxLog2 = PCP_N_MAX_LOG2;
+constexpr int kNMinLog2 = 5;
+constexpr int kChW = 6;
+constexpr int kSlots = 4;
+constexpr int kSlotWords = 512;
+constexpr int kCwLat = 3;
+constexpr uint8_t kStOk = 0;
+constexpr uint8_t kStInvalid = 1;
+constexpr uint8_t kStAborted = 5;
+
+// bit access on verilated ports of any width
+template <typename T>
+void put_bits(T& port, int lsb, int width, uint64_t value) {
+  uint32_t* words = reinterpret_cast<uint32_t*>(&port);
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    const uint32_t mask = 1u << (bit % 32);
+    words[bit / 32] = ((value >> i) & 1) ? (words[bit / 32] | mask) : (words[bit / 32] & ~mask);
+  }
+}
+
+template <typename T>
+uint64_t get_bits(const T& port, int lsb, int width) {
+  const uint32_t* words = reinterpret_cast<const uint32_t*>(&port);
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return value;
+}
+
+// field offsets of dec_token_t in pcp_pkg, counted from the least significant bit
+struct TokenLayout {
+  int decode_cycles = 32, attempts = 64, list_used = 68, buf_id = 74, buf_valid = 75, prof_count = 76,
+      prof_order = 79, prof_pinned = 87, status = 91;
+  int n_log2 = 99 + 377, tag = 99 + 381, id = 99 + 429;
+  int width = 99 + 432;
+};
+constexpr TokenLayout kTok;
+
+struct Job {
+  std::string name;
+  int n = 0;
+  uint32_t tag = 0;
+  int id = 0;
+  int buf = 0;
+  uint8_t status = kStOk;
+  int order[kSlots] = {0, 1, 2, 3};
+  std::vector<uint8_t> records;
+  std::vector<uint64_t> record_words;
+  std::vector<int8_t> channel;
+  std::vector<uint8_t> expect;
+  uint64_t table_bound = 0;
+  uint64_t model_bound = 0;
+  int abort_after = -1;     // cycles after the core takes the job
+  bool abort_early = false; // aborted while it waits at the core's input
+  int read_delay = 0;       // cycles between the hand-off and the first codeword read
+  bool solo = true;         // no interlock stall expected
+};
+
+struct Result {
+  bool seen = false;
+  bool ok = true;
+  uint8_t status = 0;
+  uint32_t cycles = 0;
+};
+
+// charges of "Node latencies and the bound" in the decoder specification
+uint64_t table_charge(const std::vector<uint8_t>& records, size_t& next, int stage) {
+  const uint8_t kind = records.at(next++);
+  const uint64_t beats = std::max<uint64_t>(1, (uint64_t(1) << (stage - 1)) / kLanes);
+  switch (kind) {
+    case pcp::REC_INTERNAL: {
+      uint64_t cycles = 2 * beats;
+      cycles += table_charge(records, next, stage - 1);
+      cycles += table_charge(records, next, stage - 1);
+      return cycles;
+    }
+    case pcp::REC_RATE0:
+      return 1;
+    case pcp::REC_RATE1:
+      return stage >= 8 ? std::max<uint64_t>(beats, 3) : beats;
+    case pcp::REC_REP:
+    case pcp::REC_SPC:
+      return beats + 4;
+    case pcp::REC_REPSPC:
+      return 2;
+    default:
+      return 1;
+  }
+}
+
+uint64_t table_bound(const std::vector<uint8_t>& records, int n) {
+  size_t next = 0;
+  return table_charge(records, next, n);
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Vpcp_dec_core>(ctx_.get());
+    reset();
+  }
+
+  pcp::Rng& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+
+  void reset() {
+    dut_->rst_ni = 0;
+    dut_->clk_i = 0;
+    dut_->job_valid_i = 0;
+    dut_->job_ready_i = 0;
+    dut_->abort_i = 0;
+    dut_->cw_rd_en_i = 0;
+    dut_->cw_rd_addr_i = 0;
+    dut_->sel_release_i = 0;
+    dut_->eval();
+    for (int i = 0; i < 4; ++i) tick();
+    dut_->rst_ni = 1;
+    tick();
+  }
+
+  // jobs enter in order; the selector model reads every OK codeword, then releases it
+  std::vector<Result> run(std::vector<Job>& jobs, uint64_t watchdog, bool stall_out, bool serial) {
+    std::vector<Result> results(jobs.size());
+    size_t next_in = 0, next_out = 0;
+    std::deque<size_t> reading;
+    std::deque<std::pair<uint64_t, int>> pending;
+    std::vector<uint64_t> got;
+    int read_word = 0, read_wait = 0;
+    int64_t taken_at = -1;
+    size_t decoding = SIZE_MAX;
+    const uint64_t limit = cycle_ + watchdog;
+    const uint64_t start = cycle_;
+
+    while (next_out < jobs.size() || !reading.empty()) {
+      if (cycle_ > limit) {
+        std::printf("  watchdog after %" PRIu64 " cycles, %zu of %zu jobs out\n", watchdog, next_out,
+                    jobs.size());
+        for (auto& r : results) r.ok = r.ok && r.seen;
+        return results;
+      }
+
+      // front end: a job is offered once its channel buffer is free
+      const bool offer = next_in < jobs.size() && buf_job_[jobs[next_in].buf] == nullptr &&
+                         (!serial || (next_out == next_in && reading.empty()));
+      dut_->job_valid_i = offer ? 1 : 0;
+      if (offer) drive_token(jobs[next_in]);
+
+      uint32_t abort = 0;
+      if (decoding != SIZE_MAX && jobs[decoding].abort_after >= 0 &&
+          int64_t(cycle_) - taken_at >= jobs[decoding].abort_after) {
+        abort |= 1u << jobs[decoding].id;
+      }
+      if (offer && jobs[next_in].abort_early) abort |= 1u << jobs[next_in].id;
+      dut_->abort_i = abort;
+
+      // selector
+      dut_->job_ready_i = (!stall_out || rng_.below(4) == 0) ? 1 : 0;
+      dut_->cw_rd_en_i = 0;
+      dut_->sel_release_i = 0;
+      if (!reading.empty()) {
+        const int words = cw_words(jobs[reading.front()].n);
+        if (read_wait > 0) {
+          --read_wait;
+        } else if (read_word < words) {
+          dut_->cw_rd_en_i = 1;
+          dut_->cw_rd_addr_i = read_word;
+          pending.push_back({cycle_ + kCwLat, read_word});
+          // the release goes with the last read, the earliest the interface allows
+          if (++read_word == words) dut_->sel_release_i = 1;
+        }
+      }
+
+      dut_->clk_i = 0;
+      dut_->eval();
+
+      while (!pending.empty() && pending.front().first == cycle_) {
+        got.push_back(get_bits(dut_->cw_rd_data_o, 0, kLanes));
+        pending.pop_front();
+      }
+      if (!reading.empty() && pending.empty() && read_word == cw_words(jobs[reading.front()].n)) {
+        check_codeword(jobs[reading.front()], got, results[reading.front()]);
+        got.clear();
+        reading.pop_front();
+        read_word = 0;
+        if (!reading.empty()) read_wait = jobs[reading.front()].read_delay;
+      }
+
+      const bool take_in = dut_->job_valid_i && dut_->job_ready_o;
+      if (dut_->job_valid_o && dut_->job_ready_i) {
+        const size_t index = next_out++;
+        Result& r = results[index];
+        r.seen = true;
+        r.status = uint8_t(get_bits(dut_->job_o, kTok.status, 8));
+        r.cycles = uint32_t(get_bits(dut_->job_o, kTok.decode_cycles, 32));
+        check_token(jobs[index], r);
+        if (r.status == kStOk) {
+          if (reading.empty()) read_wait = jobs[index].read_delay;
+          reading.push_back(index);
+        }
+        if (decoding == index) decoding = SIZE_MAX;
+        buf_job_[jobs[index].buf] = nullptr;
+      }
+
+      tick_edge();
+
+      if (take_in) {
+        decoding = next_in;
+        taken_at = int64_t(cycle_);
+        rec_job_ = &jobs[next_in];
+        buf_job_[jobs[next_in].buf] = &jobs[next_in];
+        ++next_in;
+      }
+    }
+    last_run_cycles_ = cycle_ - start;
+    return results;
+  }
+
+  uint64_t last_run_cycles() const { return last_run_cycles_; }
+
+  void write_coverage(const char* path) {
+#if VM_COVERAGE
+    ctx_->coveragep()->write(path);
+#else
+    (void)path;
+#endif
+  }
+
+ private:
+  static int cw_words(int n) { return std::max(1, (1 << n) / kLanes); }
+
+  void drive_token(const Job& job) {
+    for (int i = 0; i < kTok.width; i += 32) put_bits(dut_->job_i, i, std::min(32, kTok.width - i), 0);
+    put_bits(dut_->job_i, kTok.id, 3, job.id);
+    put_bits(dut_->job_i, kTok.tag, 32, job.tag);
+    put_bits(dut_->job_i, kTok.n_log2, 4, job.n);
+    put_bits(dut_->job_i, kTok.status, 8, job.status);
+    put_bits(dut_->job_i, kTok.buf_valid, 1, 1);
+    put_bits(dut_->job_i, kTok.buf_id, 1, job.buf);
+    uint32_t order = 0;
+    for (int s = 0; s < kSlots; ++s) order |= uint32_t(job.order[s]) << (2 * s);
+    put_bits(dut_->job_i, kTok.prof_order, 8, order);
+    put_bits(dut_->job_i, kTok.prof_count, 3, (job.records.size() + 8191) / 8192);
+    put_bits(dut_->job_i, kTok.prof_pinned, 4, 0xF);
+  }
+
+  void check_token(const Job& job, Result& r) {
+    const uint32_t tag = uint32_t(get_bits(dut_->job_o, kTok.tag, 32));
+    if (tag != job.tag) {
+      r.ok = false;
+      std::printf("  %s: token tag %08x, expected %08x\n", job.name.c_str(), tag, job.tag);
+    }
+    uint8_t expect = job.status;
+    if (job.status == kStOk && (job.abort_after >= 0 || job.abort_early)) expect = kStAborted;
+    if (r.status != expect) {
+      r.ok = false;
+      std::printf("  %s: status %u, expected %u\n", job.name.c_str(), r.status, expect);
+    }
+    if (job.status != kStOk) {
+      if (get_bits(dut_->job_o, kTok.decode_cycles, 32) != 0) {
+        r.ok = false;
+        std::printf("  %s: a job passed through has decode cycles\n", job.name.c_str());
+      }
+      return;
+    }
+    if (r.status != kStOk) return;
+    const int list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
+    const int attempts = int(get_bits(dut_->job_o, kTok.attempts, 4));
+    if (list_used != 1 || attempts != 1) {
+      r.ok = false;
+      std::printf("  %s: list used %d, attempts %d\n", job.name.c_str(), list_used, attempts);
+    }
+    // without an interlock stall every charge is issued back to back
+    if (job.solo ? r.cycles != job.table_bound : r.cycles < job.table_bound) {
+      r.ok = false;
+      std::printf("  %s: decode cycles %u, bound %" PRIu64 "%s\n", job.name.c_str(), r.cycles,
+                  job.table_bound, job.solo ? "" : " or more");
+    }
+  }
+
+  void check_codeword(const Job& job, const std::vector<uint64_t>& got, Result& r) {
+    const int length = 1 << job.n;
+    int errors = 0, first = -1;
+    for (int i = 0; i < length; ++i) {
+      if (int((got[i / kLanes] >> (i % kLanes)) & 1) != job.expect[i]) {
+        if (first < 0) first = i;
+        ++errors;
+      }
+    }
+    if (length < kLanes && (got[0] >> length) != 0) {
+      if (first < 0) first = length;
+      ++errors;
+    }
+    if (errors) {
+      r.ok = false;
+      std::printf("  %s: %d codeword bits differ, first at %d\n", job.name.c_str(), errors, first);
+    }
+  }
+
+  uint64_t record_word(uint32_t addr) {
+    if (rec_job_ == nullptr) return rng_.next();
+    const int slot = int(addr / kSlotWords);
+    for (int segment = 0; segment < kSlots; ++segment) {
+      if (rec_job_->order[segment] != slot) continue;
+      const size_t w = size_t(segment) * kSlotWords + addr % kSlotWords;
+      if (w < rec_job_->record_words.size()) return rec_job_->record_words[w];
+    }
+    return rng_.next();
+  }
+
+  int8_t channel_llr(int buf, int half, uint32_t word, int lane) {
+    const Job* job = buf_job_[buf];
+    if (job == nullptr) return int8_t(int(rng_.below(63)) - 31);
+    const size_t length = job->channel.size();
+    const size_t offset = size_t(word) * kLanes + lane;
+    if (offset >= length / 2) return int8_t(int(rng_.below(63)) - 31);
+    return job->channel[half * (length / 2) + offset];
+  }
+
+  void tick_edge() {
+    const bool rec_en = dut_->rec_rd_en_o;
+    const uint32_t rec_addr = dut_->rec_rd_addr_o;
+    const bool ch_en = dut_->ch_rd_en_o;
+    const int ch_buf = dut_->ch_rd_buf_o;
+    const uint32_t ch_addr = dut_->ch_rd_addr_o;
+
+    dut_->clk_i = 1;
+    dut_->eval();
+    ++cycle_;
+
+    // registered memories, RAM_RD_LAT = 2, junk when nothing was read
+    rec_pipe_[1] = rec_pipe_[0];
+    rec_pipe_[0] = rec_en ? record_word(rec_addr) : rng_.next();
+    dut_->rec_rd_data_i = rec_pipe_[1];
+
+    std::memcpy(ch_pipe_[1], ch_pipe_[0], sizeof ch_pipe_[0]);
+    for (int h = 0; h < 2; ++h) {
+      for (int j = 0; j < kLanes; ++j) {
+        ch_pipe_[0][h * kLanes + j] = ch_en ? channel_llr(ch_buf, h, ch_addr, j) : int8_t(int(rng_.below(63)) - 31);
+      }
+    }
+    for (int k = 0; k < 2 * kLanes; ++k) put_bits(dut_->ch_rd_data_i, k * kChW, kChW, uint64_t(ch_pipe_[1][k]));
+  }
+
+ public:
+  void tick() {
+    dut_->clk_i = 0;
+    dut_->eval();
+    tick_edge();
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vpcp_dec_core> dut_;
+  pcp::Rng rng_;
+  uint64_t cycle_ = 0;
+  uint64_t last_run_cycles_ = 0;
+  const Job* rec_job_ = nullptr;
+  const Job* buf_job_[2] = {nullptr, nullptr};
+  uint64_t rec_pipe_[2] = {0, 0};
+  int8_t ch_pipe_[2][2 * kLanes] = {};
+};
+
+// masks
+
+std::vector<uint8_t> random_mask(pcp::Rng& rng, int n, uint32_t frozen_per_256) {
+  std::vector<uint8_t> frozen(size_t(1) << n);
+  for (auto& f : frozen) f = rng.below(256) < frozen_per_256 ? 1 : 0;
+  return frozen;
+}
+
+// aligned blocks of 2^m, each a random node pattern, so every kind appears at that length
+std::vector<uint8_t> block_mask(pcp::Rng& rng, int n, int m) {
+  const size_t length = size_t(1) << n, block = size_t(1) << m;
+  std::vector<uint8_t> frozen(length);
+  for (size_t base = 0; base < length; base += block) {
+    int kind = int(rng.below(7));
+    if (kind == 4 && m < 2) kind = 1;
+    if (kind == 5 && m != 3) kind = 0;
+    if (kind == 6 && m != 1) kind = 2;
+    for (size_t i = 0; i < block; ++i) {
+      uint8_t f = 0;
+      switch (kind) {
+        case 0: f = 1; break;                                 // rate-0
+        case 1: f = 0; break;                                 // rate-1
+        case 2: f = i + 1 < block ? 1 : 0; break;             // REP
+        case 3: f = rng.below(2); break;                      // anything
+        case 4: f = i == 0 ? 1 : 0; break;                    // SPC
+        case 5: f = (0xE8 >> (7 - i)) & 1; break;             // REP-SPC, F F F I F I I I
+        case 6: f = i == 1 ? 1 : 0; break;                    // leaf IF
+      }
+      frozen[base + i] = f;
+    }
+  }
+  return frozen;
+}
+
+std::string mask_kind_name(const std::vector<uint8_t>& frozen) {
+  const int k = pcp::mask_weight(frozen);
+  return "K=" + std::to_string(k);
+}
+
+// llrs
+
+std::vector<int8_t> random_llrs(pcp::Rng& rng, int n, int style) {
+  const size_t length = size_t(1) << n;
+  std::vector<int8_t> llrs(length);
+  for (auto& v : llrs) {
+    switch (style) {
+      case 0: v = int8_t(rng.below(2) ? 31 : -31); break;                              // saturated
+      case 1: v = int8_t(int(rng.below(63)) - 31); break;                              // uniform
+      case 2: v = int8_t(rng.below(4) == 0 ? 0 : int(rng.below(7)) - 3); break;        // weak, zeros
+      default: v = int8_t(rng.below(8) == 0 ? -31 : 31); break;                        // mostly zero bits
+    }
+  }
+  return llrs;
+}
+
+std::vector<int8_t> noisy_codeword(pcp::Rng& rng, const std::vector<uint8_t>& frozen, double ebn0) {
+  std::vector<uint8_t> u(frozen.size());
+  for (size_t i = 0; i < u.size(); ++i) u[i] = frozen[i] ? 0 : uint8_t(rng.below(2));
+  const std::vector<uint8_t> x = pcp::polar_transform(u);
+  const double rate = std::max(1, pcp::mask_weight(frozen)) / double(frozen.size());
+  const std::vector<double> rx = pcp::bpsk_awgn(x, ebn0, rate, rng);
+  std::vector<int8_t> q = pcp::quantize(rx, 8.0);
+  for (auto& v : q) v = int8_t(pcp::sat_channel(v));
+  return q;
+}
+
+struct Suite {
+  int passed = 0;
+  int failed = 0;
+  uint32_t next_tag = 1;
+  int next_buf = 0;
+  int next_id = 0;
+
+  Job make(pcp::Rng& rng, const std::string& name, int n, const std::vector<uint8_t>& frozen,
+           const std::vector<int8_t>& channel) {
+    Job job;
+    job.name = name;
+    job.n = n;
+    job.tag = next_tag++;
+    job.id = next_id;
+    next_id = (next_id + 1) % 8;
+    job.buf = next_buf;
+    next_buf ^= 1;
+    job.records = pcp::compile_profile(frozen);
+    job.record_words = pcp::pack_records(job.records);
+    // a random slot order exercises the slot indirection of the record port
+    for (int s = 0; s < kSlots; ++s) job.order[s] = s;
+    for (int s = kSlots - 1; s > 0; --s) std::swap(job.order[s], job.order[rng.below(s + 1)]);
+    job.channel = channel;
+    job.expect = pcp::decode_l1(channel, job.records, n);
+    job.table_bound = table_bound(job.records, n);
+    job.model_bound = pcp::bound_l1(job.records, n, kLanes);
+    return job;
+  }
+
+  void tally(const std::vector<Job>& jobs, const std::vector<Result>& results, bool verbose) {
+    for (size_t i = 0; i < jobs.size(); ++i) {
+      const bool ok = results[i].seen && results[i].ok;
+      ok ? ++passed : ++failed;
+      if (verbose || !ok) {
+        std::printf("  %-44s %s  cycles %6u  bound %6" PRIu64 "\n", jobs[i].name.c_str(), ok ? "pass" : "FAIL",
+                    results[i].cycles, jobs[i].table_bound);
+      }
+    }
+  }
+};
+
+uint64_t watchdog_for(const std::vector<Job>& jobs) {
+  uint64_t cycles = 2000;
+  for (const auto& j : jobs) cycles += 4 * j.table_bound + 4 * (uint64_t(1) << j.n) / kLanes + 500;
+  return cycles;
+}
+
+void run_set(Bench& bench, Suite& suite, std::vector<Job>& jobs, bool stall_out, bool verbose = false) {
+  bool serial = true;
+  for (const auto& j : jobs) serial = serial && j.solo;
+  std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), stall_out, serial);
+  suite.tally(jobs, results, verbose);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  bool quick = false;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strcmp(argv[i], "+quick") == 0) quick = true;
+  }
+  std::printf("core: lanes %d, n max %d, seed %" PRIu64 "\n", kLanes, 1 << kNMaxLog2, seed);
+
+  Bench bench(seed);
+  pcp::Rng& rng = bench.rng();
+  Suite suite;
+
+  // dependent f chains down the left spine and g chains down the right spine to length 2
+  for (int n = kNMinLog2; n <= kNMaxLog2; ++n) {
+    std::vector<Job> jobs;
+    std::vector<uint8_t> left = random_mask(rng, n, 128);
+    left[0] = 0;
+    left[1] = 1;
+    jobs.push_back(suite.make(rng, "left spine n=" + std::to_string(n), n, left, random_llrs(rng, n, 1)));
+    std::vector<uint8_t> right = random_mask(rng, n, 40);
+    right[right.size() - 2] = 0;
+    right[right.size() - 1] = 1;
+    jobs.push_back(suite.make(rng, "right spine n=" + std::to_string(n), n, right, random_llrs(rng, n, 0)));
+    std::vector<uint8_t> both = random_mask(rng, n, 200);
+    both[0] = 0;
+    both[1] = 1;
+    both[both.size() - 2] = 0;
+    both[both.size() - 1] = 1;
+    jobs.push_back(suite.make(rng, "both spines n=" + std::to_string(n), n, both, random_llrs(rng, n, 2)));
+    run_set(bench, suite, jobs, false);
+  }
+
+  // every node kind at the root
+  for (int n = kNMinLog2; n <= kNMaxLog2; ++n) {
+    const size_t length = size_t(1) << n;
+    std::vector<Job> jobs;
+    std::vector<uint8_t> all_info(length, 0), rep(length, 1), spc(length, 0), none(length, 1);
+    rep[length - 1] = 0;
+    spc[0] = 1;
+    for (int style = 0; style < 3; ++style) {
+      const std::string tail = " n=" + std::to_string(n) + " llr " + std::to_string(style);
+      jobs.push_back(suite.make(rng, "root rate-1" + tail, n, all_info, random_llrs(rng, n, style)));
+      jobs.push_back(suite.make(rng, "root REP" + tail, n, rep, random_llrs(rng, n, style)));
+      jobs.push_back(suite.make(rng, "root SPC" + tail, n, spc, random_llrs(rng, n, style)));
+    }
+    jobs.push_back(suite.make(rng, "root rate-0 n=" + std::to_string(n), n, none, random_llrs(rng, n, 1)));
+    run_set(bench, suite, jobs, true);
+  }
+
+  // every node kind at every length below the root
+  for (int n = kNMinLog2; n <= kNMaxLog2; ++n) {
+    std::vector<Job> jobs;
+    for (int m = 1; m < n; ++m) {
+      if (quick && n > 12 && m % 3 != 0) continue;
+      const int style = int(rng.below(4));
+      jobs.push_back(suite.make(rng, "blocks of 2^" + std::to_string(m) + " n=" + std::to_string(n), n,
+                                block_mask(rng, n, m), random_llrs(rng, n, style)));
+    }
+    run_set(bench, suite, jobs, false);
+  }
+
+  // random masks and constructed codes at every length, noisy and saturated channels
+  for (int n = kNMinLog2; n <= kNMaxLog2; ++n) {
+    std::vector<Job> jobs;
+    const int count = quick ? 2 : (n <= 10 ? 8 : 3);
+    for (int i = 0; i < count; ++i) {
+      const uint32_t density = rng.below(257);
+      std::vector<uint8_t> frozen = random_mask(rng, n, density);
+      jobs.push_back(suite.make(rng, "random " + mask_kind_name(frozen) + " n=" + std::to_string(n), n, frozen,
+                                random_llrs(rng, n, int(rng.below(4)))));
+      const int k = 1 + int(rng.below((1u << n) - 1));
+      std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+      jobs.push_back(suite.make(rng, "constructed K=" + std::to_string(k) + " n=" + std::to_string(n), n, code,
+                                noisy_codeword(rng, code, 1.0 + 0.5 * rng.below(8))));
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // back to back, switching N, every llr saturated, codeword reads held back
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 8 : 24;
+    for (int i = 0; i < count; ++i) {
+      const int n = kNMinLog2 + int(rng.below(kNMaxLog2 - kNMinLog2 + 1));
+      std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+      Job job = suite.make(rng, "back to back " + std::to_string(i) + " n=" + std::to_string(n), n, frozen,
+                           random_llrs(rng, n, 0));
+      job.read_delay = int(rng.below(3)) == 0 ? int(rng.below(4000)) : 0;
+      job.solo = false;
+      jobs.push_back(job);
+    }
+    // a pass-through job keeps its place in the order
+    jobs[jobs.size() / 2].status = kStInvalid;
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
+    suite.tally(jobs, results, false);
+    int held = 0;
+    for (size_t i = 0; i < jobs.size(); ++i) held += results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
+    if (held == 0) {
+      ++suite.failed;
+      std::printf("  back to back: no job waited for a codeword release, the interlock went untested\n");
+    } else {
+      ++suite.passed;
+      std::printf("core: back to back: %d of %zu jobs waited for the previous codeword release\n", held, jobs.size());
+    }
+  }
+
+  // abort in mid-decode, followed by a normal job
+  {
+    std::vector<Job> jobs;
+    for (int i = 0; i < 6; ++i) {
+      const int n = kNMaxLog2 - int(rng.below(4));
+      std::vector<uint8_t> frozen = random_mask(rng, n, 100);
+      Job job = suite.make(rng, "abort " + std::to_string(i) + " n=" + std::to_string(n), n, frozen,
+                           random_llrs(rng, n, 1));
+      job.abort_after = int(rng.below(uint32_t(job.table_bound)));
+      job.solo = false;
+      jobs.push_back(job);
+      Job after = suite.make(rng, "after abort " + std::to_string(i), n, random_mask(rng, n, 128),
+                             random_llrs(rng, n, 0));
+      after.solo = false;
+      jobs.push_back(after);
+    }
+    jobs[2].abort_after = -1;
+    jobs[2].abort_early = true;
+    run_set(bench, suite, jobs, true);
+  }
+
+  // performance: (32768, 29492) at L = 1 with a constructed mask
+  if (kNMaxLog2 >= 15) {
+    std::vector<Job> jobs;
+    const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(15, 29492, 2.0);
+    jobs.push_back(suite.make(rng, "perf (32768, 29492)", 15, code, noisy_codeword(rng, code, 4.0)));
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, true);
+    suite.tally(jobs, results, false);
+    const Job& job = jobs[0];
+    std::printf("core: perf (32768, 29492) L=1: decode cycles %u, model bound %" PRIu64
+                ", ratio %.4f; table bound %" PRIu64 ", ratio %.4f\n",
+                results[0].cycles, job.model_bound, double(results[0].cycles) / double(job.model_bound),
+                job.table_bound, double(results[0].cycles) / double(job.table_bound));
+
+    // back to back frames, each codeword read at one word a cycle while the next frame decodes
+    std::vector<Job> frames;
+    for (int i = 0; i < 4; ++i) {
+      Job frame = suite.make(rng, "perf back to back " + std::to_string(i), 15, code, noisy_codeword(rng, code, 4.0));
+      frame.solo = false;
+      frames.push_back(frame);
+    }
+    results = bench.run(frames, watchdog_for(frames), false, false);
+    suite.tally(frames, results, false);
+    uint64_t worst = 0;
+    for (const auto& r : results) worst = std::max<uint64_t>(worst, r.cycles);
+    std::printf("core: perf back to back: worst decode cycles %" PRIu64 ", ratio %.4f to the table bound, "
+                "%" PRIu64 " cycles for %zu frames\n",
+                worst, double(worst) / double(job.table_bound), bench.last_run_cycles(), frames.size());
+  }
+
+  bench.write_coverage("coverage.dat");
+  std::printf("core: %d passed, %d failed\n", suite.passed, suite.failed);
+  return suite.failed == 0 ? 0 : 1;
+}

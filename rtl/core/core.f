@@ -1,0 +1,10 @@
+rtl/core/pcp_core_pkg.sv
+rtl/core/pcp_dec_seq.sv
+rtl/core/pcp_pe_array.sv
+rtl/core/pcp_node_rate1.sv
+rtl/core/pcp_node_rep.sv
+rtl/core/pcp_node_spc.sv
+rtl/core/pcp_node_repspc.sv
+rtl/core/pcp_node_leaf_if.sv
+rtl/core/pcp_abmem.sv
+rtl/core/pcp_dec_core.sv

@@ -1,0 +1,159 @@
+package pcp_core_pkg;
+
+  import pcp_pkg::*;
+
+  // stages are log2 of node length
+  localparam int unsigned STAGE_W   = 4;
+  localparam int unsigned STAGES    = N_MAX_LOG2;
+  localparam int unsigned SMALL_MAX = 6;
+
+  // one beat is a pair of words, one of each half of the node
+  localparam int unsigned BEAT_W = (N_MAX_LOG2 - 1 > LANES_LOG2) ? N_MAX_LOG2 - 1 - LANES_LOG2 : 1;
+  localparam int unsigned WORD_W = N_MAX_LOG2 - LANES_LOG2;
+  localparam int unsigned DUR_W  = BEAT_W + 2;
+
+  // alpha half banks
+  // the words in use, (N_MAX / 2 - 64) / LANES, rounded up to a power of two
+  localparam int unsigned A_WORDS     = (N_MAX / 2 - 64) / LANES;
+  localparam int unsigned A_ADDR_W    = (A_WORDS > 1) ? $clog2(A_WORDS) : 1;
+  localparam int unsigned A_DEPTH     = 1 << A_ADDR_W;
+  localparam int unsigned RD_ADDR_W   = (A_ADDR_W > CH_ADDR_W) ? A_ADDR_W : CH_ADDR_W;
+  localparam int unsigned PATH_W      = $clog2(L_MAX);
+  localparam int unsigned AREG_VALUES = 2 * (1 << SMALL_MAX) - 2;
+  localparam int unsigned BREG_BITS   = 2 * (1 << SMALL_MAX) - 1;
+
+  // node decoder widths
+  localparam int unsigned SUM_W = ALPHA_W + N_MAX_LOG2;
+  localparam int unsigned MAG_W = ALPHA_W;
+  localparam int unsigned POS_W = LANES_LOG2 + 1;
+  localparam int unsigned IDX_W = N_MAX_LOG2;
+
+  typedef logic [STAGE_W-1:0] stage_t;
+  typedef logic [BEAT_W-1:0]  beat_idx_t;
+  typedef logic [WORD_W-1:0]  word_t;
+
+  typedef enum logic [2:0] {
+    OP_F       = 3'd0,
+    OP_G       = 3'd1,
+    OP_RATE1   = 3'd2,
+    OP_REP     = 3'd3,
+    OP_SPC     = 3'd4,
+    OP_REPSPC  = 3'd5,
+    OP_LEAF_IF = 3'd6,
+    OP_RATE0   = 3'd7
+  } op_e;
+
+  typedef enum logic [1:0] {
+    SRC_CH   = 2'd0,
+    SRC_SRAM = 2'd1,
+    SRC_REG  = 2'd2
+  } src_e;
+
+  // how the last decoded leaf contributes to a partial sum
+  typedef enum logic [1:0] {
+    TAIL_NONE = 2'd0,
+    TAIL_MEM  = 2'd1,
+    TAIL_REP  = 2'd2,
+    TAIL_SPC  = 2'd3
+  } tail_e;
+
+  // right spine of the node being completed: left betas of stages lo and up, then the tail
+  typedef struct packed {
+    stage_t lo;
+    tail_e  tail;
+  } spine_t;
+
+  typedef struct packed {
+    logic                 valid;
+    op_e                  op;
+    stage_t               stage;
+    beat_idx_t            word;
+    logic                 first;
+    logic                 last;
+    logic [PATH_W-1:0]    path;
+    src_e                 src;
+    logic [RD_ADDR_W-1:0] rd_addr;
+    logic                 wr_sram;
+    logic                 wr_reg;
+    logic                 wr_bank;
+    logic [A_ADDR_W-1:0]  wr_addr;
+    spine_t               spine;
+  } beat_ctl_t;
+
+  // beta write of a node decoder: left-child beta and right-leaf beta of one stage
+  typedef struct packed {
+    logic             valid_l;
+    logic             valid_r;
+    stage_t           stage;
+    beat_idx_t        word;
+    logic [LANES-1:0] data_l;
+    logic [LANES-1:0] data_r;
+  } bwr_t;
+
+  // pending parity correction of the last SPC leaf
+  typedef struct packed {
+    logic             odd;
+    word_t            word;
+    word_t            word_mask;
+    logic [LANES-1:0] lanes;
+  } flip_t;
+
+  typedef logic signed [ALPHA_W-1:0] llr_t;
+  typedef llr_t [LANES-1:0]          llr_vec_t;
+
+  localparam logic signed [ALPHA_W:0] SUM_HI = (ALPHA_W+1)'(ALPHA_SAT);
+  localparam logic signed [ALPHA_W:0] SUM_LO = (ALPHA_W+1)'(-ALPHA_SAT);
+
+  function automatic llr_t sat_alpha(input logic signed [ALPHA_W:0] value);
+    if (value > SUM_HI) begin
+      return llr_t'(SUM_HI);
+    end else if (value < SUM_LO) begin
+      return llr_t'(SUM_LO);
+    end
+    return llr_t'(value);
+  endfunction
+
+  function automatic llr_t f_llr(input llr_t a, input llr_t b);
+    logic [ALPHA_W-1:0] mag_a;
+    logic [ALPHA_W-1:0] mag_b;
+    logic [ALPHA_W-1:0] mag;
+    mag_a = a[ALPHA_W-1] ? ALPHA_W'(-a) : ALPHA_W'(a);
+    mag_b = b[ALPHA_W-1] ? ALPHA_W'(-b) : ALPHA_W'(b);
+    mag   = (mag_a < mag_b) ? mag_a : mag_b;
+    return (a[ALPHA_W-1] ^ b[ALPHA_W-1]) ? llr_t'(-mag) : llr_t'(mag);
+  endfunction
+
+  function automatic llr_t g_llr(input llr_t a, input llr_t b, input logic beta);
+    logic signed [ALPHA_W:0] sum;
+    sum = beta ? (ALPHA_W+1)'(b) - (ALPHA_W+1)'(a) : (ALPHA_W+1)'(b) + (ALPHA_W+1)'(a);
+    return sat_alpha(sum);
+  endfunction
+
+  // beats of a step on a node of stage m: words in one half of the node
+  function automatic logic [DUR_W-1:0] beats_of(input stage_t stage);
+    if (stage > stage_t'(LANES_LOG2)) begin
+      return DUR_W'(1) << (stage - stage_t'(LANES_LOG2) - 1);
+    end
+    return DUR_W'(1);
+  endfunction
+
+  // first word of a node's alpha in each half bank
+  function automatic logic [A_ADDR_W-1:0] alpha_base(input stage_t stage);
+    return A_ADDR_W'((1 << (stage - stage_t'(LANES_LOG2) - 1)) - (64 >> LANES_LOG2));
+  endfunction
+
+  // words per path in each half bank at code length 2^n
+  function automatic logic [A_ADDR_W-1:0] alpha_path_words(input stage_t n);
+    return alpha_base(n);
+  endfunction
+
+  // lanes that carry a value of one half of a node of stage m
+  function automatic logic [LANES-1:0] half_lanes(input stage_t stage);
+    logic [LANES-1:0] lanes;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      lanes[j] = (stage > stage_t'(LANES_LOG2)) || (j < (1 << (stage - 1)));
+    end
+    return lanes;
+  endfunction
+
+endpackage

@@ -1,0 +1,306 @@
+`include "pcp_assert.svh"
+
+module pcp_dec_core
+  import pcp_pkg::*;
+  import pcp_core_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // loaded jobs from the front end
+  input  logic                            job_valid_i,
+  output logic                            job_ready_o,
+  input  dec_token_t                      job_i,
+
+  // decoded jobs to the selector
+  output logic                            job_valid_o,
+  input  logic                            job_ready_i,
+  output dec_token_t                      job_o,
+
+  input  logic [JOB_SLOTS-1:0]            abort_i,
+
+  // schedule records
+  output logic                            rec_rd_en_o,
+  output logic [REC_ADDR_W-1:0]           rec_rd_addr_o,
+  input  logic [REC_WORD_W-1:0]           rec_rd_data_i,
+
+  // channel buffer
+  output logic                            ch_rd_en_o,
+  output logic                            ch_rd_buf_o,
+  output logic [CH_ADDR_W-1:0]            ch_rd_addr_o,
+  input  logic [1:0][LANES-1:0][CH_W-1:0] ch_rd_data_i,
+
+  // codeword port for the selector, CW_RD_LAT cycles
+  input  logic                            cw_rd_en_i,
+  input  logic [CW_ADDR_W-1:0]            cw_rd_addr_i,
+  output logic [LANES-1:0]                cw_rd_data_o,
+  input  logic                            sel_release_i
+);
+
+  typedef enum logic [1:0] {
+    CORE_IDLE   = 2'd0,
+    CORE_DECODE = 2'd1,
+    CORE_OUT    = 2'd2
+  } core_state_e;
+
+  core_state_e state_q;
+  dec_token_t  job_q;
+  logic        out_valid_q;
+  logic        out_ok_q;
+  dec_token_t  out_q;
+  logic        out_load;
+  logic        job_take;
+
+  // the codeword of the last decoded job stays readable until the selector releases it
+  logic        cw_busy_q;
+  logic        cw_handed_q;
+
+  logic        seq_start;
+  logic        seq_busy;
+  logic        seq_done;
+  logic        seq_aborted;
+  logic [31:0] seq_cycles;
+  spine_t      seq_spine;
+
+  beat_ctl_t       beat_c1;
+  beat_ctl_t       beat_c2;
+  beat_ctl_t       beat_c3;
+  beat_ctl_t       beat_c4;
+
+  llr_vec_t         sram_a;
+  llr_vec_t         sram_b;
+  llr_vec_t         reg_a;
+  llr_vec_t         reg_b;
+  llr_vec_t         opnd_a;
+  llr_vec_t         opnd_b;
+  llr_vec_t         res;
+  llr_vec_t         res_q;
+  logic [LANES-1:0] beta;
+  bwr_t             bwr_rate1;
+  bwr_t             bwr_leaf_if;
+  bwr_t             bwr_repspc;
+  bwr_t             bwr;
+  logic             rep_sign;
+  flip_t            flip;
+  logic             cw_active;
+
+  // the trees of the node decoders and the stage layout need these
+  if (LANES < 4 || LANES > 64 || N_MAX_LOG2 < 8) begin : g_build_check
+    $error("pcp_dec_core needs 4 to 64 lanes and N_MAX of 256 or more");
+  end
+
+  // job flow
+  assign job_ready_o = (state_q == CORE_IDLE);
+  assign job_take    = job_valid_i && job_ready_o;
+  assign seq_start   = job_take && (job_i.status == ST_OK) && !abort_i[job_i.job.id];
+  assign out_load    = (state_q == CORE_OUT) && (!out_valid_q || job_ready_i)
+                       && !(job_q.status == ST_OK && cw_busy_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= CORE_IDLE;
+      job_q       <= '0;
+      out_valid_q <= 1'b0;
+      out_ok_q    <= 1'b0;
+      out_q       <= '0;
+      cw_busy_q   <= 1'b0;
+      cw_handed_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        CORE_IDLE: begin
+          if (job_take) begin
+            job_q <= job_i;
+            if (seq_start) begin
+              state_q <= CORE_DECODE;
+            end else begin
+              if (job_i.status == ST_OK) begin
+                job_q.status <= ST_ABORTED;
+              end
+              state_q <= CORE_OUT;
+            end
+          end
+        end
+        CORE_DECODE: begin
+          if (seq_done) begin
+            job_q.decode_cycles <= seq_cycles;
+            job_q.list_used     <= 4'd1;
+            job_q.attempts      <= 4'd1;
+            if (seq_aborted) begin
+              job_q.status <= ST_ABORTED;
+            end
+            state_q <= CORE_OUT;
+          end
+        end
+        CORE_OUT: begin
+          if (out_load) begin
+            state_q <= CORE_IDLE;
+          end
+        end
+        default: begin
+          state_q <= CORE_IDLE;
+        end
+      endcase
+
+      if (out_valid_q && job_ready_i) begin
+        out_valid_q <= 1'b0;
+        if (out_ok_q) begin
+          cw_handed_q <= 1'b1;
+        end
+      end
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+        out_q       <= job_q;
+        out_ok_q    <= (job_q.status == ST_OK);
+        if (job_q.status == ST_OK) begin
+          cw_busy_q   <= 1'b1;
+          cw_handed_q <= 1'b0;
+        end
+      end
+      if (cw_busy_q && cw_handed_q && sel_release_i) begin
+        cw_busy_q   <= 1'b0;
+        cw_handed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign job_valid_o = out_valid_q;
+  assign job_o       = out_q;
+
+  pcp_dec_seq u_seq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (seq_start),
+    .n_log2_i      (job_i.job.n_log2),
+    .order_i       (job_i.prof.order),
+    .buf_i         (job_i.buf_id),
+    .abort_i       (state_q == CORE_DECODE && abort_i[job_q.job.id]),
+    .hold_i        (cw_busy_q),
+    .busy_o        (seq_busy),
+    .done_o        (seq_done),
+    .aborted_o     (seq_aborted),
+    .cycles_o      (seq_cycles),
+    .spine_o       (seq_spine),
+    .rec_rd_en_o   (rec_rd_en_o),
+    .rec_rd_addr_o (rec_rd_addr_o),
+    .rec_rd_data_i (rec_rd_data_i),
+    .ch_rd_en_o    (ch_rd_en_o),
+    .ch_rd_buf_o   (ch_rd_buf_o),
+    .ch_rd_addr_o  (ch_rd_addr_o),
+    .beat_c1_o     (beat_c1),
+    .beat_c2_o     (beat_c2),
+    .beat_c3_o     (beat_c3),
+    .beat_c4_o     (beat_c4)
+  );
+
+  pcp_pe_array u_pe_array (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c1_i (beat_c1),
+    .beat_c2_i (beat_c2),
+    .beat_c3_i (beat_c3),
+    .beat_c4_i (beat_c4),
+    .sram_a_i  (sram_a),
+    .sram_b_i  (sram_b),
+    .ch_i      (ch_rd_data_i),
+    .reg_a_i   (reg_a),
+    .reg_b_i   (reg_b),
+    .beta_i    (beta),
+    .opnd_a_o  (opnd_a),
+    .opnd_b_o  (opnd_b),
+    .res_o     (res),
+    .res_q_o   (res_q)
+  );
+
+  pcp_node_rate1 u_node_rate1 (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c3_i (beat_c3),
+    .opnd_a_i  (opnd_a),
+    .opnd_b_i  (opnd_b),
+    .bwr_o     (bwr_rate1)
+  );
+
+  pcp_node_rep u_node_rep (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c3_i (beat_c3),
+    .opnd_a_i  (opnd_a),
+    .opnd_b_i  (opnd_b),
+    .sign_o    (rep_sign)
+  );
+
+  pcp_node_spc u_node_spc (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c3_i (beat_c3),
+    .opnd_a_i  (opnd_a),
+    .opnd_b_i  (opnd_b),
+    .flip_o    (flip)
+  );
+
+  pcp_node_repspc u_node_repspc (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c3_i (beat_c3),
+    .opnd_a_i  (opnd_a),
+    .opnd_b_i  (opnd_b),
+    .bwr_o     (bwr_repspc)
+  );
+
+  pcp_node_leaf_if u_node_leaf_if (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .beat_c3_i (beat_c3),
+    .opnd_a_i  (opnd_a[0]),
+    .opnd_b_i  (opnd_b[0]),
+    .bwr_o     (bwr_leaf_if)
+  );
+
+  // node decoders write partial sums in different cycles
+  always_comb begin
+    bwr = bwr_rate1;
+    if (bwr_leaf_if.valid_l) begin
+      bwr = bwr_leaf_if;
+    end
+    if (bwr_repspc.valid_l) begin
+      bwr = bwr_repspc;
+    end
+  end
+
+  pcp_abmem u_abmem (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .beat_c1_i    (beat_c1),
+    .beat_c2_i    (beat_c2),
+    .beat_c3_i    (beat_c3),
+    .beat_c4_i    (beat_c4),
+    .sram_a_o     (sram_a),
+    .sram_b_o     (sram_b),
+    .reg_a_o      (reg_a),
+    .reg_b_o      (reg_b),
+    .res_i        (res),
+    .res_q_i      (res_q),
+    .bwr_i        (bwr),
+    .rep_sign_i   (rep_sign),
+    .flip_i       (flip),
+    .beta_o       (beta),
+    .cw_latch_i   (out_load && job_q.status == ST_OK),
+    .cw_n_i       (stage_t'(job_q.job.n_log2)),
+    .cw_spine_i   (seq_spine),
+    .cw_rd_en_i   (cw_rd_en_i),
+    .cw_rd_addr_i (cw_rd_addr_i),
+    .cw_rd_data_o (cw_rd_data_o),
+    .cw_active_o  (cw_active)
+  );
+
+  `PCP_ASSERT_HANDSHAKE(job_out_hs_a, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(job_out_valid_known_a, job_valid_o, clk_i, rst_ni)
+  `PCP_ASSERT(node_writes_apart_a, 32'(bwr_rate1.valid_l) + 32'(bwr_leaf_if.valid_l)
+              + 32'(bwr_repspc.valid_l) <= 1, clk_i, rst_ni)
+  `PCP_ASSERT(seq_busy_in_decode_a, (state_q == CORE_DECODE) || !seq_busy, clk_i, rst_ni)
+  `PCP_ASSERT(codeword_read_owned_a, !cw_rd_en_i || (cw_busy_q && cw_handed_q), clk_i, rst_ni)
+  `PCP_ASSERT(n_supported_a, !seq_start || job_i.job.n_log2 >= 4'(N_MIN_LOG2), clk_i, rst_ni)
+  `PCP_COVER(decode_while_read_c, seq_busy && cw_active, clk_i, rst_ni)
+  `PCP_COVER(abort_in_decode_c, seq_done && seq_aborted, clk_i, rst_ni)
+
+endmodule

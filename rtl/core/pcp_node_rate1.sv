@@ -1,0 +1,35 @@
+`include "pcp_assert.svh"
+
+module pcp_node_rate1
+  import pcp_pkg::*;
+  import pcp_core_pkg::*;
+(
+  input  logic      clk_i,
+  input  logic      rst_ni,
+
+  // each unit reads only the beat fields that concern it
+  // verilator lint_off UNUSEDSIGNAL
+  input  beat_ctl_t beat_c3_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  llr_vec_t  opnd_a_i,
+  input  llr_vec_t  opnd_b_i,
+
+  output bwr_t      bwr_o
+);
+
+  // hard decisions of rate-1 and SPC nodes, stored as the two halves of one stage
+  always_comb begin
+    bwr_o         = '0;
+    bwr_o.valid_l = beat_c3_i.valid && (beat_c3_i.op inside {OP_RATE1, OP_SPC});
+    bwr_o.valid_r = bwr_o.valid_l;
+    bwr_o.stage   = beat_c3_i.stage - 1'b1;
+    bwr_o.word    = beat_c3_i.word;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      bwr_o.data_r[j] = opnd_b_i[j][ALPHA_W-1];
+      bwr_o.data_l[j] = opnd_a_i[j][ALPHA_W-1] ^ opnd_b_i[j][ALPHA_W-1];
+    end
+  end
+
+  `PCP_ASSERT(rate1_stage_a, !bwr_o.valid_l || beat_c3_i.stage != '0, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,89 @@
+`include "pcp_assert.svh"
+
+module pcp_node_repspc
+  import pcp_pkg::*;
+  import pcp_core_pkg::*;
+(
+  input  logic      clk_i,
+  input  logic      rst_ni,
+
+  // each unit reads only the beat fields that concern it
+  // verilator lint_off UNUSEDSIGNAL
+  input  beat_ctl_t beat_c3_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  llr_vec_t  opnd_a_i,
+  input  llr_vec_t  opnd_b_i,
+
+  // partial sums of the node in c4
+  output bwr_t      bwr_o
+);
+
+  localparam int unsigned HALF  = 4;
+  localparam int unsigned REP_W = ALPHA_W + 2;
+
+  logic                     valid_q;
+  logic                     rep_q;
+  llr_t                     a_q [HALF];
+  llr_t                     b_q [HALF];
+  logic signed [REP_W-1:0]  rep_sum;
+  llr_t                     right [HALF];
+  logic [HALF-1:0]          hard;
+  logic [HALF-1:0]          spc;
+  logic [ALPHA_W-1:0]       mag [HALF];
+  logic [1:0]               weak_low;
+  logic [1:0]               weak_high;
+  logic [1:0]               weakest;
+
+  // c3: repetition decision of the left half
+  always_comb begin
+    rep_sum = '0;
+    for (int unsigned i = 0; i < HALF; i++) begin
+      rep_sum = rep_sum + REP_W'(f_llr(opnd_a_i[i], opnd_b_i[i]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= beat_c3_i.valid && beat_c3_i.op == OP_REPSPC;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rep_q <= rep_sum[REP_W-1];
+    for (int unsigned i = 0; i < HALF; i++) begin
+      a_q[i] <= opnd_a_i[i];
+      b_q[i] <= opnd_b_i[i];
+    end
+  end
+
+  // c4: single parity check of the right half
+  always_comb begin
+    for (int unsigned i = 0; i < HALF; i++) begin
+      right[i] = g_llr(a_q[i], b_q[i], rep_q);
+      hard[i]  = right[i][ALPHA_W-1];
+      mag[i]   = right[i][ALPHA_W-1] ? ALPHA_W'(-right[i]) : ALPHA_W'(right[i]);
+    end
+    weak_low  = (mag[1] < mag[0]) ? 2'd1 : 2'd0;
+    weak_high = (mag[3] < mag[2]) ? 2'd3 : 2'd2;
+    weakest   = (mag[weak_high] < mag[weak_low]) ? weak_high : weak_low;
+    spc = hard;
+    if (^hard) begin
+      spc[weakest] = ~spc[weakest];
+    end
+  end
+
+  always_comb begin
+    bwr_o         = '0;
+    bwr_o.valid_l = valid_q;
+    bwr_o.valid_r = valid_q;
+    bwr_o.stage   = stage_t'(2);
+    bwr_o.data_l  = LANES'({HALF{rep_q}});
+    bwr_o.data_r  = LANES'(spc);
+  end
+
+  `PCP_ASSERT(repspc_stage_a, !(beat_c3_i.valid && beat_c3_i.op == OP_REPSPC)
+              || beat_c3_i.stage == stage_t'(3), clk_i, rst_ni)
+
+endmodule
