@@ -7,8 +7,9 @@ its two DMA read clients, appends the CRC, places the K information bits on
 the clear positions of the mask, runs two transform passes with the frozen
 positions zeroed between them, removes the shortened or punctured positions
 and writes the result through its DMA write client. Every stage handles
-LANES positions per cycle, and the frames of consecutive jobs follow each
-other through the pipeline without draining it, whatever their N and mask.
+LANES positions per cycle. The transform passes delay a frame only as far as
+its length and the frame ahead of it require, so the latency of a job grows
+with N, and the frames of consecutive jobs follow each other in order.
 
 The code conventions, the CRC and the buffer formats are those of the decoder
 specification (``decoder.rst``) and the interface specification
@@ -80,7 +81,7 @@ Pipeline
    * - pass 1
      - u·F^⊗n, LANES bits a cycle
    * - zeroing
-     - v AND NOT mask, with the mask word taken from a delay line beside pass 1
+     - v AND NOT mask, with the mask word taken from a FIFO beside pass 1
    * - pass 2
      - v'·F^⊗n, LANES bits a cycle
    * - rate matching
@@ -89,16 +90,30 @@ Pipeline
      - one write transfer of ceil(E / 8) bytes, then the completion
 
 A pass contains log2(LANES) stages inside a word and log2(N_MAX / LANES)
-stages across words. A cross-word stage of span s words delays its input by s
-words and adds the word that arrives s words later, as a single-path
-delay-feedback stage of a pipelined FFT does. A stage whose span is not below
-the frame length adds nothing, so one pipeline serves every N. Its latency in
-words is fixed, N_MAX / LANES − 1 plus a register after the in-word stages
-and after every three cross-word stages, and the mask delay line matches it.
-Words leave in the order in which they entered, and frames follow each other
-without a gap in the passes. A frame whose next word has not arrived halts
-the whole pass pipeline for that cycle, and idle slots are inserted only
-between frames.
+stages across words, with a register after the in-word stages and after every
+three cross-word stages (R registers in all, four in the default build). A
+cross-word stage of span s words works as a single-path delay-feedback stage
+of a pipelined FFT: a frame that takes the stage passes through a delay line
+of s words, and each word in the upper half of a block of 2s words is added
+to its partner of the lower half as that partner leaves the line. A frame of
+W = max(1, N / LANES) words needs only the stages whose span is below W and
+passes the others without delay, so on its own it leaves each pass W − 1 + R
+steps after it entered. The pass pipeline moves one step a cycle. A frame
+whose next word has not arrived halts it for that cycle, and idle slots are
+inserted only between frames.
+
+Words leave in the order in which they entered, so a frame is admitted only
+when its first word will leave the second pass after the last word of the
+frame ahead. Frames of one length follow each other without a gap. A frame that is
+shorter than the one ahead and has at least N_MAX / 4 positions takes the
+delay of as many further stages as it needs to stay behind, passing through
+their delay lines without additions, and enters at once. A shorter frame
+instead waits, while idle slots enter the passes, for up to 2 · (W' − W)
+cycles, where W' is the length in words that sets the delay of the frame
+ahead (its own, or that of the longer frame it stays behind). Each stage keeps
+the start step, length and stage count of every frame inside its delay line.
+The mask words of a frame wait in a FIFO beside pass 1 and are removed as the
+frame's words leave it.
 
 .. list-table:: Memories of the default build
    :header-rows: 1
@@ -107,12 +122,15 @@ between frames.
      - size
    * - cross-word delay lines, each pass
      - 1 + 2 + … + 256 words of LANES bits
-   * - mask delay line
-     - 512 words of LANES bits (a delay of 511 words) and four register words
+   * - mask FIFO
+     - 512 words of LANES bits and four words read ahead into flip-flops
+   * - frame starts, each stage
+     - one entry, two in the stage of span 128 and four in the stage of span
+       256
    * - CRC next-state table
      - LANES vectors of 24 bits
 
-Delay lines of more than 4,096 bits are RAM macros, the others flip-flops.
+Arrays of more than 4,096 bits are RAM macros, the others flip-flops.
 
 Throughput
 ~~~~~~~~~~
@@ -123,17 +141,18 @@ occupies the passes for N / LANES = 512 cycles. The read of the mask and the
 payload takes (N + K − C) / 128 beats of the shared read channel (487 for
 the (32768, 29492) code with a 24-bit CRC), the CRC engine needs
 (K − C) / LANES cycles plus about LANES / 4 cycles to build its table, and
-the write takes N / 128 beats. The latency from the first mask word to the
-first output word is about 2 · N_MAX / LANES cycles, independent of N.
+the write takes N / 128 beats.
 
-The encoder holds at most eight jobs, one for each job ID. Because the
-latency does not shrink with N, short codes are limited by this count rather
-than by the datapath: back-to-back frames of length N sustain at most about
-8 · N · LANES / (2 · N_MAX) coded bits per cycle, which reaches LANES only
-for N of N_MAX / 4 and above. Every job waits
-for its own write response before the next job's write request is issued,
-as the DMA requires, so a long write response latency stalls the pipeline
-once the beat buffers are full.
+With memory that answers at once, a job that finds the encoder idle issues
+its write request at most LANES / 4 + 2 · W + 32 cycles after it was taken.
+Short codes are limited by two costs of every job rather than by the passes.
+The CRC engine builds its table anew for every job, and every job waits for
+its own write response before the next job's write request is issued, as the
+DMA requires. A stream of N = 32 frames therefore sustains at most 32 coded
+bits per LANES / 4 + 5 cycles, or per write response latency plus four cycles
+when that is longer. The encoder holds at most eight jobs, one for each job
+ID, which allows about eight jobs per job latency and is the looser bound at
+every N.
 
 Job flow and statuses
 ---------------------
@@ -163,19 +182,21 @@ they were taken, each after the last write response of its output.
      - a scatter list of the payload or the output ends early or has a
        zero-length entry
    * - ABORTED
-     - the job's abort was set before write-back began; transfers in flight
-       are cancelled and drained
+     - the job's abort was set before write-back began; read transfers in
+       flight are cancelled and drained, and the output is not written
    * - other
      - a status carried in by the token is reported unchanged
 
 When several causes meet, the first one raised wins, and a read or write
 error raised in the same cycle as an abort wins over the abort.
 
-Write-back begins in the cycle in which the first output beat is handed to
-the DMA, and the encoder reports that cycle to the queue. An abort set after
-it has no effect. The write request is issued one or more cycles before that
-beat, and once the DMA has taken it, every beat must follow. A job aborted in
-that window therefore completes ABORTED with its output written in full.
+Write-back begins in the first cycle of the output write request, and the
+encoder reports that cycle to the queue. The encoder checks the job's abort
+and status in the cycle before it raises the request, and a raised request
+is never withdrawn. An abort set before the request therefore ends the job
+ABORTED without any access to the output buffer, and an abort set in the
+first cycle of the request or later has no effect, so the job writes its
+output in full and completes with its own status.
 
 ``CYCLES`` of an encode record counts from the cycle in which the encoder
 takes the job to the cycle in which its last write response is taken. A job

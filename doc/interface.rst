@@ -135,8 +135,7 @@ interleave data across clients while each client's bursts return in order.
 
 The master keeps at most 16 read bursts and 8 write bursts outstanding. It
 issues a read burst only when the receiving client has buffer space for all
-of it, so ``m_axi_rready_o`` stays high from the first cycle after the block
-leaves reset. It issues a write address only when every beat of that burst
+of it, so ``m_axi_rready_o`` stays high outside reset. It issues a write address only when every beat of that burst
 is buffered. Write strobes are clear for every byte outside the buffer being
 written. A read or write response whose ID matches no outstanding burst is
 taken and dropped, and an assertion reports it in simulation, because it can
@@ -629,8 +628,8 @@ ended. The cycle counters saturate at 2^32 − 1.
 Interrupts
 ----------
 
-``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set, and it
-follows both registers one cycle later. Causes stay set until software clears
+``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. It
+changes in the same cycle as IRQ_STATUS and one cycle after IRQ_ENABLE. Causes stay set until software clears
 them.
 
 .. list-table::
@@ -669,20 +668,21 @@ with status ABORTED as soon as its outstanding bursts have drained, and the
 job behind it continues normally. A write that names no such job has no
 effect. Write-back begins when the decoder starts writing the job's result,
 so an aborted job never leaves a partial result behind a record that says
-OK. ENC_ABORT does the same for encode jobs, whose write-back begins with the
-first output byte handed to the DMA. An encode job aborted after its output
-write was requested but before its first byte was handed over still
-completes ABORTED, with its output written. The record's status tells
-software which of the two happened.
+OK. ENC_ABORT does the same for encode jobs, whose write-back begins in the first
+cycle of the encoder's output write request. An encode job aborted before
+that cycle completes ABORTED without writing its output, and an abort in that
+cycle or later has no effect. The record's status tells software which of the
+two happened.
 
 Reset
 -----
 
 Reset clears every register and every piece of state to the values in the
-register table. While ``rst_ni`` is low, and in the cycle in which it is
-released, ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_arready_o``,
-``s_axil_bvalid_o``, ``s_axil_rvalid_o``, ``m_axi_arvalid_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o`` and ``irq_o`` are low. The first
+register table. ``s_axil_awready_o``, ``s_axil_wready_o``,
+``s_axil_arready_o``, ``s_axil_bvalid_o``, ``s_axil_rvalid_o``,
+``m_axi_arvalid_o``, ``m_axi_awvalid_o``, ``m_axi_wvalid_o``,
+``m_axi_rready_o``, ``m_axi_bready_o`` and ``irq_o`` are low while ``rst_ni``
+is low and until it has been high at two rising edges. The first
 AXI4-Lite access after reset is accepted from the first cycle in which
 ``rst_ni`` has been high at two rising edges, and it sees reset values.
 

@@ -74,7 +74,6 @@ module pcp_dma_rd
   logic [RD_CNT_W-1:0]        outstanding_q;
   logic [RD_CLIENTS-1:0][RD_CNT_W-1:0] client_count_q;
 
-  logic                       rready_q;
   logic                       r_valid_q;
   logic [AXI_ID_W-1:0]        r_id_q;
   beat_t                      r_data_q;
@@ -214,16 +213,14 @@ module pcp_dma_rd
   // read data, registered before use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rready_q  <= 1'b0;
       r_valid_q <= 1'b0;
       r_id_q    <= '0;
       r_data_q  <= '0;
       r_resp_q  <= '0;
       r_last_q  <= 1'b0;
     end else begin
-      rready_q  <= 1'b1;
-      r_valid_q <= m_axi_rvalid_i && rready_q;
-      if (m_axi_rvalid_i && rready_q) begin
+      r_valid_q <= m_axi_rvalid_i;
+      if (m_axi_rvalid_i) begin
         r_id_q   <= m_axi_rid_i;
         r_data_q <= m_axi_rdata_i;
         r_resp_q <= m_axi_rresp_i;
@@ -232,7 +229,8 @@ module pcp_dma_rd
     end
   end
 
-  assign m_axi_rready_o = rready_q;
+  // the block's reset is released from a flop, so ready follows it directly
+  assign m_axi_rready_o = rst_ni;
 
   always_comb begin
     for (int c = 0; c < int'(RD_CLIENTS); c++) begin

@@ -88,7 +88,6 @@ module pcp_dma_wr
   logic [AXI_STRB_W-1:0]      wstrb_q;
   logic                       wlast_q;
 
-  logic                       bready_q;
   logic                       b_valid_q;
   logic [AXI_ID_W-1:0]        b_id_q;
   logic [1:0]                 b_resp_q;
@@ -247,21 +246,20 @@ module pcp_dma_wr
   // write responses, registered before use
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bready_q  <= 1'b0;
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
       b_resp_q  <= '0;
     end else begin
-      bready_q  <= 1'b1;
-      b_valid_q <= m_axi_bvalid_i && bready_q;
-      if (m_axi_bvalid_i && bready_q) begin
+      b_valid_q <= m_axi_bvalid_i;
+      if (m_axi_bvalid_i) begin
         b_id_q   <= m_axi_bid_i;
         b_resp_q <= m_axi_bresp_i;
       end
     end
   end
 
-  assign m_axi_bready_o = bready_q;
+  // the block's reset is released from a flop, so ready follows it directly
+  assign m_axi_bready_o = rst_ni;
 
   // a response for no outstanding burst is dropped
   always_comb begin

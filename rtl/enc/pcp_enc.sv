@@ -301,7 +301,7 @@ module pcp_enc
   `PCP_ASSERT_HANDSHAKE(wr_req_hs_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(wr_beat_hs_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(done_hs_a, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
-  `PCP_ASSERT(wb_start_once_a, !wb_start_valid_o || wr_beat_valid_o, clk_i, rst_ni)
+  `PCP_ASSERT(wb_start_on_request_a, !wb_start_valid_o || wr_req_valid_o, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(done_valid_known_a, done_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -117,9 +117,9 @@ module pcp_enc_jobs
     assign hit_finish   = finish_i && (finish_id_i == job_id_t'(id));
     assign hit_wb_start = wb_start_i && (wb_start_id_i == job_id_t'(id));
     assign hit_pop      = order_pop && (order_head == job_id_t'(id));
-    assign abortable    = active_q[id] && !finished_q[id] && !wb_started_q[id];
+    assign abortable    = active_q[id] && !finished_q[id] && !wb_started_q[id] && !hit_wb_start;
 
-    // errors of the same cycle win over an abort
+    // errors of the same cycle win over an abort, and an abort meeting the write-back start loses
     always_comb begin
       raised = ST_OK;
       if (mask_report_i.valid && mask_report_i.id == job_id_t'(id)) begin
@@ -174,8 +174,9 @@ module pcp_enc_jobs
     end
 
     `PCP_ASSERT(finish_active_a, !hit_finish || (active_q[id] && !finished_q[id]), clk_i, rst_ni)
-    `PCP_ASSERT(wb_start_active_a, !hit_wb_start || abortable, clk_i, rst_ni)
-    `PCP_ASSERT(wb_start_ok_a, !hit_wb_start || (status_q[id] == ST_OK && !abort_i[id]), clk_i, rst_ni)
+    `PCP_ASSERT(wb_start_active_a, !hit_wb_start || (active_q[id] && !finished_q[id] && !wb_started_q[id]),
+                clk_i, rst_ni)
+    `PCP_ASSERT(wb_start_ok_a, !hit_wb_start || (status_q[id] == ST_OK), clk_i, rst_ni)
   end
 
   assign jobs_o   = job_q;

@@ -8,14 +8,17 @@ module pcp_enc_pass
   input  logic                rst_ni,
   input  logic                step_i,
   input  logic [SPAN_W-1:0]   count_i,
+  input  enc_slot_t           slot_i,
   input  lane_word_t          word_i,
-  input  logic [XSTAGES-1:0]  en_i,
+  output enc_slot_t           slot_o,
   output lane_word_t          word_o
 );
 
   lane_word_t inword;
-  lane_word_t head_q;
-  lane_word_t node [XSTAGES+1];
+  enc_slot_t  head_slot_q;
+  lane_word_t head_word_q;
+  enc_slot_t  slot [XSTAGES+1];
+  lane_word_t word [XSTAGES+1];
 
   // stages inside the word
   always_comb begin
@@ -29,30 +32,29 @@ module pcp_enc_pass
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (step_i) begin
-      head_q <= inword;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_slot_q <= '0;
+    end else if (step_i) begin
+      head_slot_q <= slot_i;
     end
   end
 
-  assign node[0] = head_q;
+  always_ff @(posedge clk_i) begin
+    if (step_i) begin
+      head_word_q <= inword;
+    end
+  end
+
+  assign slot[0] = head_slot_q;
+  assign word[0] = head_word_q;
 
   // stages across words, a register after every XGROUP of them
   for (genvar t = 0; t < XSTAGES; t++) begin : g_stage
-    localparam int unsigned OFFSET  = 1 + (1 << t) - 1 + t / XGROUP;
     localparam int unsigned COUNT_W = (t > 0) ? t : 1;
 
-    logic [OFFSET-1:0] en_q;
-    lane_word_t        folded;
-
-    // the enable travels beside the word to this stage
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        en_q <= '0;
-      end else if (step_i) begin
-        en_q <= OFFSET'({en_q, en_i[t]});
-      end
-    end
+    enc_slot_t  folded_slot;
+    lane_word_t folded_word;
 
     pcp_enc_stage #(
       .SPAN_LOG2 (t)
@@ -61,32 +63,42 @@ module pcp_enc_pass
       .rst_ni  (rst_ni),
       .step_i  (step_i),
       .count_i (count_i[COUNT_W-1:0]),
-      .word_i  (node[t]),
-      .en_i    (en_q[OFFSET-1]),
-      .word_o  (folded)
+      .slot_i  (slot[t]),
+      .word_i  (word[t]),
+      .slot_o  (folded_slot),
+      .word_o  (folded_word)
     );
 
     if ((t + 1) % XGROUP == 0 || t == XSTAGES - 1) begin : g_reg
-      lane_word_t folded_q;
+      enc_slot_t  slot_q;
+      lane_word_t word_q;
 
-      always_ff @(posedge clk_i) begin
-        if (step_i) begin
-          folded_q <= folded;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          slot_q <= '0;
+        end else if (step_i) begin
+          slot_q <= folded_slot;
         end
       end
 
-      assign node[t+1] = folded_q;
+      always_ff @(posedge clk_i) begin
+        if (step_i) begin
+          word_q <= folded_word;
+        end
+      end
+
+      assign slot[t+1] = slot_q;
+      assign word[t+1] = word_q;
     end else begin : g_wire
-      assign node[t+1] = folded;
+      assign slot[t+1] = folded_slot;
+      assign word[t+1] = folded_word;
     end
   end
 
-  assign word_o = node[XSTAGES];
-
-  if (1 + FRAME_WORDS - 1 + (XSTAGES + XGROUP - 1) / XGROUP != PASS_LAT) begin : g_latency_check
-    $error("pcp_enc_pass: latency does not match PASS_LAT");
-  end
+  assign slot_o = slot[XSTAGES];
+  assign word_o = word[XSTAGES];
 
   `PCP_ASSERT_KNOWN(step_known_a, step_i, clk_i, rst_ni)
+  `PCP_ASSERT(frame_fits_a, !(step_i && slot_i.valid) || (32'(slot_i.words_log2) <= XSTAGES), clk_i, rst_ni)
 
 endmodule

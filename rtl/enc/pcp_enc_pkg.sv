@@ -17,12 +17,23 @@ package pcp_enc_pkg;
   localparam int unsigned XGROUP    = 3;
   localparam int unsigned PASS_REGS = 1 + (XSTAGES + XGROUP - 1) / XGROUP;
   localparam int unsigned PASS_LAT  = FRAME_WORDS - 1 + PASS_REGS;
-  localparam int unsigned STEP_W    = $clog2(PASS_LAT + 1) + 1;
   localparam int unsigned SPAN_W    = (XSTAGES > 1) ? XSTAGES - 1 : 1;
+  localparam int unsigned WLOG2_W   = $clog2(XSTAGES + 1);
+
+  // a frame of at least 2^PAD_LOG2 words may take the delay of stages it does not need
+  localparam int unsigned PAD_LOG2  = (XSTAGES > 2) ? XSTAGES - 2 : 1;
 
   typedef logic [LANES-1:0]      lane_word_t;
-  typedef logic [STEP_W-1:0]     step_count_t;
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
+  typedef logic [WLOG2_W-1:0]    words_log2_t;
+
+  // a word of a frame of 2^words_log2 words, delayed by cross-word stages 0 to stages - 1 of each pass
+  typedef struct packed {
+    logic        valid;
+    logic        sof;
+    words_log2_t words_log2;
+    words_log2_t stages;
+  } enc_slot_t;
 
   // a run of information bits, bit 0 first
   typedef struct packed {
@@ -55,6 +66,10 @@ package pcp_enc_pkg;
 
   function automatic logic [15:0] frame_words(logic [3:0] n_log2);
     return (32'(n_log2) > LANES_LOG2) ? 16'(1 << (32'(n_log2) - LANES_LOG2)) : 16'd1;
+  endfunction
+
+  function automatic words_log2_t frame_words_log2(logic [3:0] n_log2);
+    return (32'(n_log2) > LANES_LOG2) ? words_log2_t'(32'(n_log2) - LANES_LOG2) : '0;
   endfunction
 
 endpackage

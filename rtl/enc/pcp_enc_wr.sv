@@ -50,7 +50,7 @@ module pcp_enc_wr
 
   state_e    state_q;
   dma_req_t  req_q;
-  logic      first_q;
+  logic      req_shown_q;
   logic      id_valid;
   logic      id_ready;
   logic      id_pop;
@@ -75,10 +75,11 @@ module pcp_enc_wr
   // a failed or aborted job's beats are dropped, but once the request is out its beats must follow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= WR_IDLE;
-      req_q   <= '0;
-      first_q <= 1'b0;
+      state_q     <= WR_IDLE;
+      req_q       <= '0;
+      req_shown_q <= 1'b0;
     end else begin
+      req_shown_q <= (state_q == WR_REQ);
       unique case (state_q)
         WR_IDLE: begin
           if (id_valid && beat_valid_i) begin
@@ -93,15 +94,11 @@ module pcp_enc_wr
         WR_REQ: begin
           if (wr_req_ready_i) begin
             state_q <= WR_DATA;
-            first_q <= 1'b1;
           end
         end
         WR_DATA: begin
-          if (beat_fire) begin
-            first_q <= 1'b0;
-            if (beat_i.last) begin
-              state_q <= WR_RESP;
-            end
+          if (beat_fire && beat_i.last) begin
+            state_q <= WR_RESP;
           end
         end
         WR_RESP: begin
@@ -127,8 +124,8 @@ module pcp_enc_wr
   assign beat_ready_o    = beat_fire || (state_q == WR_DROP);
   assign wr_done_ready_o = (state_q == WR_RESP);
 
-  // write-back begins with the first beat unless the job was stopped first
-  assign wb_start_valid_o = beat_fire && first_q && !job_stop_i && !job_abort_i;
+  // write-back begins in the first cycle of the request, which cannot be withdrawn once raised
+  assign wb_start_valid_o = (state_q == WR_REQ) && !req_shown_q;
   assign wb_start_id_o    = job_id_o;
 
   assign finish_o    = ((state_q == WR_RESP) && wr_done_valid_i)
@@ -148,7 +145,8 @@ module pcp_enc_wr
               !wr_done_valid_i || wr_done_status_i inside {ST_OK, ST_DMA_ERROR, ST_SG_ERROR},
               clk_i, rst_ni)
   `PCP_ASSERT(job_present_a, (state_q == WR_IDLE) || id_valid, clk_i, rst_ni)
-  `PCP_ASSERT(first_beat_starts_a, (state_q == WR_REQ && wr_req_ready_i) |=> first_q, clk_i, rst_ni)
+  `PCP_ASSERT(request_after_check_a, wb_start_valid_o |-> $past(state_q == WR_IDLE && !job_abort_i && !job_stop_i),
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(wr_done_valid_known_a, wr_done_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -20,220 +20,213 @@ module pcp_enc_xform
 );
 
   localparam int unsigned OUT_DEPTH    = 4;
-  localparam int unsigned MASK_DEPTH   = FRAME_WORDS;
-  localparam int unsigned DELAY_ADDR_W = $clog2(MASK_DEPTH);
   localparam int unsigned INFLIGHT_W   = $clog2(2 * PASS_LAT + OUT_DEPTH + 2);
+  localparam int unsigned REMAIN_W     = XSTAGES + 2;
+  localparam int unsigned MASK_DEPTH   = FRAME_WORDS;
+  localparam int unsigned MASK_PTR_W   = $clog2(MASK_DEPTH);
+  localparam int unsigned MASK_CNT_W   = $clog2(MASK_DEPTH + 1);
+  localparam int unsigned AHEAD_DEPTH   = 4;
+  localparam int unsigned AHEAD_CNT_W   = $clog2(AHEAD_DEPTH + 1);
 
-  // a frame start seen at one tap and due at the next
-  typedef struct packed {
-    step_count_t stamp;
-    logic [3:0]  n_log2;
-  } marker_t;
+  logic                   step;
+  logic                   take;
+  logic                   admit;
+  logic                   out_space;
+  logic [SPAN_W-1:0]      count_q;
+  logic                   boundary_q;
+  logic [INFLIGHT_W-1:0]  inflight_q;
+  logic [REMAIN_W-1:0]    remain_q;
+  logic [REMAIN_W-1:0]    remain_d;
+  words_log2_t            remain_stages_q;
+  logic [REMAIN_W-1:0]    in_latency;
+  words_log2_t            in_words_log2;
+  words_log2_t            in_stages;
+  words_log2_t            stages_q;
 
-  logic                    step;
-  logic                    take;
-  logic                    out_space;
-  step_count_t             count_q;
-  logic                    boundary_q;
-  logic [INFLIGHT_W-1:0]   inflight_q;
-  word_idx_t               idx_q;
-  word_idx_t               idx_in;
+  enc_slot_t              pass1_slot_in;
+  lane_word_t             pass1_word_in;
+  enc_slot_t              pass1_slot;
+  lane_word_t             pass1_word;
+  lane_word_t             pass2_word_in;
+  enc_slot_t              pass2_slot;
+  lane_word_t             pass2_word;
 
-  lane_word_t              pass1_in;
-  logic [XSTAGES-1:0]      pass1_en;
-  lane_word_t              pass1_out;
-  lane_word_t              mask_delayed;
-  lane_word_t              mask_ram;
-  lane_word_t              pass2_in;
-  logic [XSTAGES-1:0]      pass2_en;
-  lane_word_t              pass2_out;
-  logic [DELAY_ADDR_W-1:0] mask_rd_addr;
-  lane_word_t              mask_pipe_q [PASS_REGS];
+  logic [MASK_PTR_W-1:0]  mask_wr_q;
+  logic [MASK_PTR_W-1:0]  mask_rd_q;
+  logic [MASK_CNT_W-1:0]  mask_stored_q;
+  logic                   mask_rd_issue;
+  logic                   mask_rd_pending_q;
+  lane_word_t             mask_ram;
+  logic                   ahead_ready;
+  logic                   ahead_valid;
+  logic                   ahead_pop;
+  lane_word_t             ahead_head;
+  logic [AHEAD_CNT_W-1:0] ahead_count;
 
-  logic                    mid_push;
-  marker_t                 mid_in;
-  logic                    mid_valid;
-  logic                    mid_ready;
-  marker_t                 mid_head;
-  logic                    mid_hit;
-  logic                    mid_valid_word;
-  word_idx_t               mid_idx;
-  logic [15:0]             mid_left_q;
-  word_idx_t               mid_idx_q;
-
-  logic                    end_push;
-  marker_t                 end_in;
-  logic                    end_valid;
-  logic                    end_ready;
-  marker_t                 end_head;
-  logic                    end_hit;
-  logic                    end_valid_word;
-  logic                    end_eof;
-  logic [15:0]             end_left_q;
-
-  enc_xword_t              out_in;
+  words_log2_t            unused_stages;
+  logic [WORD_IDX_W-1:0]  end_left_q;
+  logic                   end_eof;
+  enc_xword_t             out_in;
 
   // every part moves one word a step, and idle slots enter only between frames
   assign step       = out_space && (in_valid_i || (boundary_q && inflight_q != '0));
-  assign in_ready_o = out_space;
-  assign take       = step && in_valid_i;
+  assign in_ready_o = out_space && admit;
+  assign take       = step && in_valid_i && admit;
 
-  assign idx_in = in_i.sof ? '0 : idx_q;
+  // fewest stages whose two-pass delay 2 * (2^stages - 1) covers the steps the last word still needs
+  function automatic words_log2_t stages_for(logic [REMAIN_W-1:0] remain);
+    logic [REMAIN_W-1:0] half;
+    words_log2_t         stages;
+    half   = (remain + 1'b1) >> 1;
+    stages = '0;
+    for (int b = 0; b < REMAIN_W; b++) begin
+      if (half[b]) begin
+        stages = words_log2_t'(b + 1);
+      end
+    end
+    return stages;
+  endfunction
+
+  // a frame never overtakes the one before it, so a shorter frame either takes the longer delay
+  // or, below 2^PAD_LOG2 words, waits for the passes to drain
+  assign in_words_log2 = frame_words_log2(in_i.n_log2);
+  assign admit         = !in_i.sof || (in_words_log2 >= remain_stages_q)
+                      || (32'(in_words_log2) >= PAD_LOG2);
+
+  always_comb begin
+    in_stages = stages_q;
+    if (in_i.sof) begin
+      in_stages = (in_words_log2 >= remain_stages_q) ? in_words_log2 : remain_stages_q;
+    end
+  end
+
+  assign in_latency = REMAIN_W'(((REMAIN_W)'(1) << in_stages) - 1'b1) << 1;
+  assign remain_d   = take ? in_latency : ((remain_q != '0) ? remain_q - 1'b1 : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q    <= '0;
-      boundary_q <= 1'b1;
-      idx_q      <= '0;
-      inflight_q <= '0;
+      count_q         <= '0;
+      boundary_q      <= 1'b1;
+      inflight_q      <= '0;
+      remain_q        <= '0;
+      remain_stages_q <= '0;
+      stages_q        <= '0;
     end else begin
       if (step) begin
-        count_q <= count_q + 1'b1;
+        count_q         <= count_q + 1'b1;
+        remain_q        <= remain_d;
+        remain_stages_q <= stages_for(remain_d);
       end
       if (take) begin
         boundary_q <= in_i.eof;
-        idx_q      <= idx_in + 1'b1;
+        stages_q   <= in_stages;
       end
-      inflight_q <= inflight_q + INFLIGHT_W'(take) - INFLIGHT_W'(step && end_valid_word);
+      inflight_q <= inflight_q + INFLIGHT_W'(take) - INFLIGHT_W'(step && pass2_slot.valid);
     end
   end
 
   // first pass
-  assign pass1_in = take ? in_i.word : '0;
-  assign pass1_en = take ? idx_in : '0;
+  assign pass1_slot_in = '{valid: take, sof: in_i.sof, words_log2: in_words_log2, stages: in_stages};
+  assign pass1_word_in = take ? in_i.word : '0;
 
   pcp_enc_pass u_pass1 (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .step_i  (step),
-    .count_i (count_q[SPAN_W-1:0]),
-    .word_i  (pass1_in),
-    .en_i    (pass1_en),
-    .word_o  (pass1_out)
+    .count_i (count_q),
+    .slot_i  (pass1_slot_in),
+    .word_i  (pass1_word_in),
+    .slot_o  (pass1_slot),
+    .word_o  (pass1_word)
   );
 
-  // mask delay line beside the first pass
-  assign mask_rd_addr = count_q[DELAY_ADDR_W-1:0] + DELAY_ADDR_W'(2);
+  // mask words wait in a ram beside the first pass, with a few read ahead into flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_wr_q         <= '0;
+      mask_rd_q         <= '0;
+      mask_stored_q     <= '0;
+      mask_rd_pending_q <= 1'b0;
+    end else begin
+      if (take) begin
+        mask_wr_q <= mask_wr_q + 1'b1;
+      end
+      if (mask_rd_issue) begin
+        mask_rd_q <= mask_rd_q + 1'b1;
+      end
+      mask_stored_q     <= mask_stored_q + MASK_CNT_W'(take) - MASK_CNT_W'(mask_rd_issue);
+      mask_rd_pending_q <= mask_rd_issue;
+    end
+  end
+
+  assign mask_rd_issue = (mask_stored_q != '0)
+                      && (32'(ahead_count) + 32'(mask_rd_pending_q) < AHEAD_DEPTH + 32'(ahead_pop));
 
   pcp_ram_1r1w #(
     .DEPTH   (MASK_DEPTH),
     .WIDTH   (LANES),
     .OUT_REG (1'b0)
-  ) u_mask_delay (
+  ) u_mask_ram (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .wr_en_i   (step),
-    .wr_addr_i (count_q[DELAY_ADDR_W-1:0]),
+    .wr_en_i   (take),
+    .wr_addr_i (mask_wr_q),
     .wr_data_i (in_i.mask),
-    .rd_en_i   (step),
-    .rd_addr_i (mask_rd_addr),
+    .rd_en_i   (mask_rd_issue),
+    .rd_addr_i (mask_rd_q),
     .rd_data_o (mask_ram)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (step) begin
-      mask_pipe_q[0] <= mask_ram;
-      for (int r = 1; r < PASS_REGS; r++) begin
-        mask_pipe_q[r] <= mask_pipe_q[r-1];
-      end
-    end
-  end
+  assign ahead_pop = step && pass1_slot.valid;
 
-  assign mask_delayed = mask_pipe_q[PASS_REGS-1];
+  pcp_fifo #(
+    .data_t (lane_word_t),
+    .DEPTH  (AHEAD_DEPTH)
+  ) u_mask_ahead (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (mask_rd_pending_q),
+    .in_ready_o  (ahead_ready),
+    .in_data_i   (mask_ram),
+    .out_valid_o (ahead_valid),
+    .out_ready_i (ahead_pop),
+    .out_data_o  (ahead_head),
+    .count_o     (ahead_count)
+  );
 
   // frozen positions zeroed between the passes
-  assign pass2_in = mid_valid_word ? (pass1_out & ~mask_delayed) : '0;
-  assign pass2_en = mid_valid_word ? mid_idx : '0;
+  assign pass2_word_in = pass1_slot.valid ? (pass1_word & ~ahead_head) : '0;
 
   pcp_enc_pass u_pass2 (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .step_i  (step),
-    .count_i (count_q[SPAN_W-1:0]),
-    .word_i  (pass2_in),
-    .en_i    (pass2_en),
-    .word_o  (pass2_out)
+    .count_i (count_q),
+    .slot_i  (pass1_slot),
+    .word_i  (pass2_word_in),
+    .slot_o  (pass2_slot),
+    .word_o  (pass2_word)
   );
 
-  // frame starts at the middle tap
-  assign mid_push = take && in_i.sof;
-  assign mid_in   = '{stamp: count_q + step_count_t'(PASS_LAT), n_log2: in_i.n_log2};
+  // output words
+  assign unused_stages = pass2_slot.stages;
 
-  pcp_fifo #(
-    .data_t (marker_t),
-    .DEPTH  (JOB_SLOTS)
-  ) u_mid_markers (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (mid_push),
-    .in_ready_o  (mid_ready),
-    .in_data_i   (mid_in),
-    .out_valid_o (mid_valid),
-    .out_ready_i (step && mid_hit),
-    .out_data_o  (mid_head),
-    .count_o     ()
-  );
-
-  assign mid_hit = mid_valid && (mid_head.stamp == count_q);
-
-  assign mid_valid_word = mid_hit || (mid_left_q != '0);
-  assign mid_idx        = mid_hit ? '0 : mid_idx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mid_left_q <= '0;
-      mid_idx_q  <= '0;
-    end else if (step) begin
-      if (mid_hit) begin
-        mid_left_q <= frame_words(mid_head.n_log2) - 1'b1;
-        mid_idx_q  <= word_idx_t'(1);
-      end else if (mid_left_q != '0) begin
-        mid_left_q <= mid_left_q - 1'b1;
-        mid_idx_q  <= mid_idx_q + 1'b1;
-      end
-    end
-  end
-
-  // frame starts at the output
-  assign end_push = step && mid_hit;
-  assign end_in   = '{stamp: count_q + step_count_t'(PASS_LAT), n_log2: mid_head.n_log2};
-
-  pcp_fifo #(
-    .data_t (marker_t),
-    .DEPTH  (JOB_SLOTS)
-  ) u_end_markers (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
-    .in_valid_i  (end_push),
-    .in_ready_o  (end_ready),
-    .in_data_i   (end_in),
-    .out_valid_o (end_valid),
-    .out_ready_i (step && end_hit),
-    .out_data_o  (end_head),
-    .count_o     ()
-  );
-
-  assign end_hit = end_valid && (end_head.stamp == count_q);
-
-  assign end_valid_word = end_hit || (end_left_q != '0);
-  assign end_eof        = end_hit ? (frame_words(end_head.n_log2) == 16'd1) : (end_left_q == 16'd1);
+  assign end_eof = pass2_slot.sof ? (pass2_slot.words_log2 == '0) : (end_left_q == WORD_IDX_W'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_left_q <= '0;
-    end else if (step) begin
-      if (end_hit) begin
-        end_left_q <= frame_words(end_head.n_log2) - 1'b1;
-      end else if (end_left_q != '0) begin
+    end else if (step && pass2_slot.valid) begin
+      if (pass2_slot.sof) begin
+        end_left_q <= WORD_IDX_W'(((WORD_IDX_W + 1)'(1) << pass2_slot.words_log2) - 1'b1);
+      end else begin
         end_left_q <= end_left_q - 1'b1;
       end
     end
   end
 
-  // output words
-  assign out_in = '{word: pass2_out, sof: end_hit, eof: end_eof};
+  assign out_in = '{word: pass2_word, sof: pass2_slot.sof, eof: end_eof};
 
   pcp_fifo #(
     .data_t (enc_xword_t),
@@ -242,7 +235,7 @@ module pcp_enc_xform
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .in_valid_i  (step && end_valid_word),
+    .in_valid_i  (step && pass2_slot.valid),
     .in_ready_o  (out_space),
     .in_data_i   (out_in),
     .out_valid_o (out_valid_o),
@@ -252,14 +245,21 @@ module pcp_enc_xform
   );
 
   `PCP_ASSERT_HANDSHAKE(in_hs_a, in_valid_i, in_ready_o, in_i, clk_i, rst_ni)
-  `PCP_ASSERT(mid_room_a, !mid_push || mid_ready, clk_i, rst_ni)
-  `PCP_ASSERT(end_room_a, !end_push || end_ready, clk_i, rst_ni)
-  `PCP_ASSERT(mid_frame_gap_a, !mid_hit || (mid_left_q == '0), clk_i, rst_ni)
-  `PCP_ASSERT(end_frame_gap_a, !end_hit || (end_left_q == '0), clk_i, rst_ni)
   `PCP_ASSERT(frame_contiguous_a, !(step && !in_valid_i) || boundary_q, clk_i, rst_ni)
   `PCP_ASSERT(sof_at_boundary_a, !take || (in_i.sof == boundary_q), clk_i, rst_ni)
-  `PCP_ASSERT(inflight_range_a, 32'(inflight_q) <= 2 * PASS_LAT + 2, clk_i, rst_ni)
-  `PCP_ASSERT(out_needs_inflight_a, !(step && end_valid_word) || (inflight_q != '0), clk_i, rst_ni)
+  `PCP_ASSERT(admit_inside_frame_a, !(in_valid_i && !in_i.sof) || admit, clk_i, rst_ni)
+  `PCP_ASSERT(pad_only_long_a, !take || (in_stages == in_words_log2) || (32'(in_words_log2) >= PAD_LOG2),
+              clk_i, rst_ni)
+  `PCP_ASSERT(stages_range_a, !take || (32'(in_stages) <= XSTAGES), clk_i, rst_ni)
+  `PCP_ASSERT(inflight_range_a, 32'(inflight_q) <= 2 * PASS_LAT, clk_i, rst_ni)
+  `PCP_ASSERT(out_needs_inflight_a, !(step && pass2_slot.valid) || (inflight_q != '0), clk_i, rst_ni)
+  `PCP_ASSERT(mask_room_a, !take || (32'(mask_stored_q) < MASK_DEPTH), clk_i, rst_ni)
+  `PCP_ASSERT(mask_present_a, !ahead_pop || ahead_valid, clk_i, rst_ni)
+  `PCP_ASSERT(ahead_room_a, !mask_rd_pending_q || ahead_ready, clk_i, rst_ni)
+  `PCP_ASSERT(out_order_a, !(step && pass2_slot.valid && !pass2_slot.sof) || (end_left_q != '0), clk_i, rst_ni)
+  `PCP_ASSERT(out_frame_whole_a, !(step && pass2_slot.valid && pass2_slot.sof) || (end_left_q == '0),
+              clk_i, rst_ni)
+  `PCP_ASSERT(remain_stages_a, remain_stages_q == stages_for(remain_q), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(step_known_a, step, clk_i, rst_ni)
 
 endmodule

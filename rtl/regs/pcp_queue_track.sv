@@ -74,7 +74,8 @@ module pcp_queue_track
       if (alloc_i) begin
         valid_q[alloc_ptr_q]  <= 1'b1;
         closed_q[alloc_ptr_q] <= 1'b0;
-        abort_q[alloc_ptr_q]  <= 1'b0;
+        // an abort naming the job in its own allocation cycle still counts
+        abort_q[alloc_ptr_q]  <= abort_i.valid && (abort_i.ring_index == alloc_index_i);
         alloc_ptr_q           <= alloc_ptr_q + 1'b1;
       end
 

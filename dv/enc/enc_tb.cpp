@@ -1,0 +1,1100 @@
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vpcp_enc.h"
+#include "pcp_model.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+#ifndef PCP_LANES
+#define PCP_LANES 64
+#endif
+#ifndef PCP_N_MAX_LOG2
+#define PCP_N_MAX_LOG2 15
+#endif
+
+namespace {
+
+constexpr int kLanes = PCP_LANES;
+constexpr int kNMaxLog2 = PCP_N_MAX_LOG2;
+constexpr int kSlots = 8;
+
+// packed struct layouts, lsb first
+constexpr unsigned kJobBits = 432;
+constexpr unsigned kTokenBits = kJobBits + 8;
+constexpr unsigned kDoneCyclesLsb = 0;
+constexpr unsigned kDoneStatusLsb = 32;
+constexpr unsigned kDoneJobLsb = 40;
+
+template <class W>
+void put_bits(W& w, unsigned lsb, unsigned width, uint64_t v) {
+  for (unsigned i = 0; i < width; i++) {
+    unsigned b = lsb + i;
+    uint32_t m = 1u << (b & 31);
+    if ((v >> i) & 1)
+      w[b >> 5] |= m;
+    else
+      w[b >> 5] &= ~m;
+  }
+}
+
+template <class W>
+uint64_t get_bits(const W& w, unsigned lsb, unsigned width) {
+  uint64_t v = 0;
+  for (unsigned i = 0; i < width; i++) {
+    unsigned b = lsb + i;
+    if ((w[b >> 5] >> (b & 31)) & 1) v |= uint64_t(1) << i;
+  }
+  return v;
+}
+
+// job_t fields from the lsb up, with their widths
+struct JobFields {
+  uint64_t id, ring_index, tag, n_log2, k, e, crc_len, crc_poly, crc_init, flags, list_size, profile_id, mask_addr,
+      in_addr, out_addr, comb_addr;
+};
+
+template <class W>
+void put_job(W& w, unsigned lsb, const JobFields& j) {
+  const std::pair<unsigned, uint64_t> fields[] = {
+      {64, j.comb_addr}, {64, j.out_addr}, {64, j.in_addr}, {64, j.mask_addr}, {16, j.profile_id},
+      {4, j.list_size},  {16, j.flags},    {24, j.crc_init}, {24, j.crc_poly}, {5, j.crc_len},
+      {16, j.e},         {16, j.k},        {4, j.n_log2},    {32, j.tag},      {16, j.ring_index},
+      {3, j.id}};
+  unsigned pos = lsb;
+  for (auto& f : fields) {
+    put_bits(w, pos, f.first, f.second);
+    pos += f.first;
+  }
+}
+
+template <class W>
+JobFields get_job(const W& w, unsigned lsb) {
+  JobFields j{};
+  uint64_t* dst[] = {&j.comb_addr, &j.out_addr, &j.in_addr, &j.mask_addr, &j.profile_id, &j.list_size,
+                     &j.flags,     &j.crc_init, &j.crc_poly, &j.crc_len,  &j.e,          &j.k,
+                     &j.n_log2,    &j.tag,      &j.ring_index, &j.id};
+  const unsigned widths[] = {64, 64, 64, 64, 16, 4, 16, 24, 24, 5, 16, 16, 4, 32, 16, 3};
+  unsigned pos = lsb;
+  for (int i = 0; i < 16; i++) {
+    *dst[i] = get_bits(w, pos, widths[i]);
+    pos += widths[i];
+  }
+  return j;
+}
+
+// byte memory; unwritten bytes read as a hash of their address
+struct Memory {
+  std::map<uint64_t, uint8_t> bytes;
+  static uint8_t background(uint64_t a) { return uint8_t((a * 0x9E3779B97F4A7C15ull) >> 56); }
+  uint8_t read(uint64_t a) const {
+    auto it = bytes.find(a);
+    return it == bytes.end() ? background(a) : it->second;
+  }
+  void write(uint64_t a, uint8_t v) { bytes[a] = v; }
+};
+
+struct Piece {
+  uint64_t addr;
+  uint32_t len;
+};
+
+enum Fault { FAULT_NONE, FAULT_DMA, FAULT_SG };
+
+// a buffer as the dma sees it: plain or through a scatter list
+struct Buffer {
+  uint64_t addr = 0;  // buffer or list address
+  bool sg = false;
+  std::vector<Piece> pieces;  // where the bytes really are
+  Fault fault = FAULT_NONE;
+  int fault_beat = 0;  // first beat that fails
+};
+
+struct Job {
+  int index = 0;
+  pcp::Descriptor desc;
+  std::vector<uint8_t> mask;
+  std::vector<uint8_t> payload;
+  pcp::EncodeJob expect;
+  Buffer mask_buf, pay_buf, out_buf;
+  int token_status = 0;        // status handed in with the token
+  int abort_after = -1;        // cycles after accept to raise the abort, -1 for none
+  bool abort_before = false;   // abort raised before the token is taken
+  bool abort_at_wr_req = false; // abort raised while the write request waits for ready
+  int abort_after_wb = -1;      // cycles after write-back starts to raise the abort
+  uint64_t wb_cycle = 0;
+  Fault wr_fault = FAULT_NONE;
+  int id = -1;
+  uint64_t accept_cycle = 0;
+  uint64_t abort_cycle = 0;
+  bool aborted = false;
+  bool wb_started = false;
+  bool wrote = false;
+  uint64_t wr_done_cycle = 0;
+  bool done = false;
+};
+
+struct Knobs {
+  int rd_gap = 2;       // one in rd_gap cycles has no read beat, 0 for none
+  int wr_stall = 3;     // one in wr_stall cycles stalls the write beats, 0 for none
+  int req_stall = 2;    // request ready withheld one in req_stall cycles
+  int resp_lat_min = 4;
+  int resp_lat_max = 40;
+  int token_gap = 3;    // one in token_gap cycles has no token
+  int done_stall = 3;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed), dut_(new Vpcp_enc) {}
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<Vpcp_enc> dut_;
+  Memory mem_;
+  Knobs knobs_;
+  uint64_t cycle_ = 0;
+  uint64_t next_addr_ = 0x10000;
+  int failures_ = 0;
+  std::vector<std::unique_ptr<Job>> jobs_;
+  std::deque<Job*> pending_;     // tokens not yet taken
+  std::deque<Job*> inflight_;    // taken, in completion order
+  int last_writer_ = -1;
+  bool wr_req_waiting_ = false;
+  struct Stats {
+    int cancels = 0;
+    int window_aborts = 0;
+    int aborted = 0;
+    int completed_after_abort = 0;
+    int status[6] = {};
+  } stats_;
+  bool verbose_ = getenv("ENC_VERBOSE") != nullptr;
+  Job* by_id_[kSlots] = {};
+  uint32_t abort_level_ = 0;
+  uint16_t ring_index_ = 0;
+  std::set<uint64_t> forbidden_;  // buffer addresses that must not be read or written
+
+  unsigned rnd(unsigned n) { return n ? unsigned(rng_() % n) : 0; }
+  bool chance(int one_in) { return one_in > 0 && rnd(one_in) == 0; }
+
+  void fail(const std::string& what) {
+    failures_++;
+    if (failures_ <= 20) printf("  cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+  }
+
+  uint64_t alloc(size_t bytes, unsigned align) {
+    uint64_t a = (next_addr_ + align - 1) / align * align;
+    next_addr_ = a + bytes + 64 + rnd(64);
+    return a;
+  }
+
+  // place a buffer, optionally behind a scatter list of random pieces
+  Buffer place(const std::vector<uint8_t>& data, size_t len, bool sg, bool fill) {
+    Buffer b;
+    b.sg = sg;
+    if (!sg) {
+      b.addr = alloc(len, 1) + rnd(16);
+      next_addr_ = b.addr + len + 64;
+      b.pieces.push_back({b.addr, uint32_t(len)});
+    } else {
+      size_t left = len;
+      while (left) {
+        size_t n = std::min(left, size_t(1 + rnd(left < 40 ? left : 200)));
+        uint64_t a = alloc(n, 1) + rnd(16);
+        next_addr_ = a + n + 64;
+        b.pieces.push_back({a, uint32_t(n)});
+        left -= n;
+      }
+      b.addr = alloc(16 * b.pieces.size(), 16);
+      for (size_t i = 0; i < b.pieces.size(); i++) {
+        uint64_t e = b.addr + 16 * i;
+        for (int k = 0; k < 8; k++) mem_.write(e + k, uint8_t(b.pieces[i].addr >> (8 * k)));
+        for (int k = 0; k < 4; k++) mem_.write(e + 8 + k, uint8_t(b.pieces[i].len >> (8 * k)));
+        for (int k = 0; k < 4; k++) mem_.write(e + 12 + k, i + 1 == b.pieces.size() ? (k == 0) : 0);
+      }
+    }
+    if (fill) {
+      size_t pos = 0;
+      for (auto& p : b.pieces)
+        for (uint32_t i = 0; i < p.len; i++, pos++) mem_.write(p.addr + i, data[pos]);
+    }
+    return b;
+  }
+
+  // read clients
+  struct ReadClient {
+    bool busy = false;
+    std::vector<uint8_t> data;
+    size_t beats = 0;        // data beats to send
+    size_t sent = 0;
+    int final_status = 0;    // status of the final beat
+    bool final_separate = false;
+    bool ended = false;
+    int cancel_wait = -1;
+    Job* job = nullptr;
+    int presented = 0;       // 0 none, 1 data beat, 2 final beat
+  };
+  ReadClient mask_rd_, pay_rd_;
+  int rd_turn_ = 0;
+
+  Job* find_by_addr(uint64_t addr, bool mask) {
+    for (auto& j : jobs_) {
+      const Buffer& b = mask ? j->mask_buf : j->pay_buf;
+      if (b.addr == addr && !j->done && j->id >= 0) return j.get();
+    }
+    return nullptr;
+  }
+
+  void start_read(ReadClient& c, uint64_t addr, uint32_t len, bool sg, bool mask) {
+    Job* j = find_by_addr(addr, mask);
+    if (!j) {
+      fail("read request for an unknown buffer");
+      return;
+    }
+    if (forbidden_.count(addr)) fail("read of a buffer whose job must not access memory");
+    const Buffer& b = mask ? j->mask_buf : j->pay_buf;
+    size_t want = mask ? pcp::mask_bytes(j->desc) : pcp::encode_in_bytes(j->desc);
+    if (len != want) fail("read length " + std::to_string(len) + " expected " + std::to_string(want));
+    if (sg != b.sg) fail("read scatter flag differs");
+    c = ReadClient();
+    c.busy = true;
+    c.job = j;
+    c.data.resize(len);
+    size_t pos = 0;
+    for (auto& p : b.pieces)
+      for (uint32_t i = 0; i < p.len && pos < len; i++, pos++) c.data[pos] = mem_.read(p.addr + i);
+    c.beats = (len + 15) / 16;
+    c.final_status = 0;
+    if (b.fault != FAULT_NONE) {
+      c.beats = std::min<size_t>(b.fault_beat, c.beats);
+      c.final_status = b.fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR;
+      c.final_separate = true;
+    }
+  }
+
+  template <class W>
+  void present(ReadClient& c, W& beat, bool allow, bool& valid) {
+    valid = false;
+    c.presented = 0;
+    if (!c.busy || !allow) return;
+    if (c.cancel_wait == 0 && !c.ended) {
+      c.final_status = pcp::ST_ABORTED;
+      c.final_separate = true;
+      c.beats = c.sent;
+    }
+    size_t len = c.data.size();
+    for (int w = 0; w < 5; w++) beat[w] = 0;
+    if (c.sent < c.beats) {
+      for (int i = 0; i < 16; i++) {
+        size_t pos = c.sent * 16 + i;
+        put_bits(beat, 14 + 8 * i, 8, pos < len ? c.data[pos] : rnd(256));
+      }
+      bool last = !c.final_separate && c.sent + 1 == c.beats;
+      size_t bytes = last ? len - c.sent * 16 : 16;
+      put_bits(beat, 9, 5, bytes == 16 && last ? 16 : bytes);
+      put_bits(beat, 8, 1, last);
+      put_bits(beat, 0, 8, 0);
+      c.presented = 1;
+    } else {
+      put_bits(beat, 9, 5, 0);
+      put_bits(beat, 8, 1, 1);
+      put_bits(beat, 0, 8, c.final_status);
+      c.presented = 2;
+    }
+    valid = true;
+  }
+
+  void taken(ReadClient& c) {
+    if (c.presented == 1) {
+      c.sent++;
+      if (!c.final_separate && c.sent == c.beats) c.busy = false;
+    } else if (c.presented == 2) {
+      c.busy = false;
+    }
+  }
+
+  // write client
+  struct WriteClient {
+    bool busy = false;
+    Job* job = nullptr;
+    uint32_t len = 0;
+    size_t beats = 0;
+    size_t got = 0;
+    int resp_wait = -1;
+    int status = 0;
+    std::vector<uint8_t> data;
+  } wr_;
+
+  void start_write(uint64_t addr, uint32_t len, bool sg) {
+    Job* j = nullptr;
+    for (auto& p : jobs_)
+      if (p->out_buf.addr == addr && !p->done && p->id >= 0) j = p.get();
+    if (!j) {
+      fail("write request for an unknown buffer");
+      return;
+    }
+    if (forbidden_.count(addr)) fail("write of a buffer whose job must not access memory");
+    if (j->index <= last_writer_) fail("write requests out of job order");
+    last_writer_ = j->index;
+    if (len != pcp::encode_out_bytes(j->desc)) fail("write length differs");
+    if (sg != j->out_buf.sg) fail("write scatter flag differs");
+    wr_ = WriteClient();
+    wr_.busy = true;
+    wr_.job = j;
+    wr_.len = len;
+    wr_.beats = (len + 15) / 16;
+    j->wrote = true;
+  }
+
+  void write_beat(const uint32_t* beat) {
+    for (int i = 0; i < 16; i++) wr_.data.push_back(uint8_t(get_bits(beat, 1 + 8 * i, 8)));
+    bool last = get_bits(beat, 0, 1);
+    wr_.got++;
+    if (last != (wr_.got == wr_.beats)) fail("write beat last flag misplaced");
+    if (wr_.got == wr_.beats) {
+      Job* j = wr_.job;
+      wr_.status = j->wr_fault == FAULT_NONE ? 0 : (j->wr_fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR);
+      size_t pos = 0;
+      for (auto& p : j->out_buf.pieces)
+        for (uint32_t i = 0; i < p.len && pos < wr_.len; i++, pos++)
+          if (wr_.status == 0) mem_.write(p.addr + i, wr_.data[pos]);
+      wr_.resp_wait = knobs_.resp_lat_min + rnd(knobs_.resp_lat_max - knobs_.resp_lat_min + 1);
+    }
+  }
+
+  // jobs
+  Job* add_job(const pcp::Descriptor& d, const std::vector<uint8_t>& mask, const std::vector<uint8_t>& payload) {
+    auto j = std::make_unique<Job>();
+    j->index = int(jobs_.size());
+    j->desc = d;
+    j->desc.tag = 0x1000 + j->index;
+    j->mask = mask;
+    j->payload = payload;
+    pcp::Build build;
+    build.lanes = kLanes;
+    build.n_max_log2 = kNMaxLog2;
+    j->expect = pcp::encode_job(j->desc, 0, mask, payload, build);
+    j->mask_buf = place(mask, mask.size(), false, true);
+    j->pay_buf = place(payload, payload.size(), d.flags & pcp::FLAG_IN_SG, true);
+    size_t out_len = pcp::encode_out_bytes(d);
+    j->out_buf = place(std::vector<uint8_t>(), out_len, d.flags & pcp::FLAG_OUT_SG, false);
+    j->desc.mask_addr = j->mask_buf.addr;
+    j->desc.in_addr = j->pay_buf.addr;
+    j->desc.out_addr = j->out_buf.addr;
+    Job* raw = j.get();
+    jobs_.push_back(std::move(j));
+    pending_.push_back(raw);
+    return raw;
+  }
+
+  int expected_status(const Job* j) const {
+    if (j->token_status) return j->token_status;
+    if (j->abort_before) return pcp::ST_ABORTED;
+    if (j->mask_buf.fault != FAULT_NONE) return j->mask_buf.fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR;
+    if (j->pay_buf.fault != FAULT_NONE) return j->pay_buf.fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR;
+    // an abort in the cycle write-back starts, or later, has no effect
+    if (j->aborted && !(j->wb_started && j->abort_cycle >= j->wb_cycle)) return pcp::ST_ABORTED;
+    if (j->expect.record.status != pcp::ST_OK) return j->expect.record.status;
+    if (j->wr_fault != FAULT_NONE) return j->wr_fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR;
+    return pcp::ST_OK;
+  }
+
+  void check_done(Job* j, const Vpcp_enc& d) {
+    uint32_t status = uint32_t(get_bits(d.done_o, kDoneStatusLsb, 8));
+    uint32_t cycles = uint32_t(get_bits(d.done_o, kDoneCyclesLsb, 32));
+    JobFields f = get_job(d.done_o, kDoneJobLsb);
+    std::string name = "job " + std::to_string(j->index) + " (N=" + std::to_string(1 << j->desc.n_log2) +
+                       " K=" + std::to_string(j->desc.k) + " E=" + std::to_string(j->desc.e) + ")";
+    if (f.tag != j->desc.tag || f.id != uint64_t(j->id)) fail(name + ": record is not the job's");
+    int want = expected_status(j);
+    if (status < 6) stats_.status[status]++;
+    if (j->aborted && status == pcp::ST_ABORTED) stats_.aborted++;
+    if (j->aborted && status == pcp::ST_OK) stats_.completed_after_abort++;
+    if (int(status) != want) {
+      fail(name + ": status " + pcp::status_name(status) + " expected " + pcp::status_name(want));
+      return;
+    }
+    if (j->token_status || j->abort_before) {
+      if (cycles != 0) fail(name + ": a job that did no work counted cycles");
+    }
+    if (status == pcp::ST_OK) {
+      if (!j->wrote) fail(name + ": no output written");
+      if (cycles != j->wr_done_cycle - j->accept_cycle) {
+        fail(name + ": cycles " + std::to_string(cycles) + " expected " +
+             std::to_string(j->wr_done_cycle - j->accept_cycle));
+      }
+      size_t pos = 0;
+      int bad = 0;
+      for (auto& p : j->out_buf.pieces) {
+        for (uint32_t i = 0; i < p.len; i++, pos++) {
+          if (mem_.read(p.addr + i) != j->expect.output[pos]) bad++;
+        }
+        // bytes either side of every piece stay untouched
+        if (mem_.read(p.addr - 1) != Memory::background(p.addr - 1) ||
+            mem_.read(p.addr + p.len) != Memory::background(p.addr + p.len))
+          bad++;
+      }
+      if (bad) fail(name + ": " + std::to_string(bad) + " output bytes differ from the model");
+    } else if (status == pcp::ST_ABORTED) {
+      if (j->wrote) fail(name + ": an aborted job issued its output write");
+    } else if (status != pcp::ST_DMA_ERROR && status != pcp::ST_SG_ERROR) {
+      if (j->wrote) fail(name + ": a failed job wrote output");
+    }
+  }
+
+  // one clock
+  void step() {
+    Vpcp_enc& d = *dut_;
+    // queue side
+    bool token_valid = false;
+    Job* token = nullptr;
+    if (!pending_.empty() && !chance(knobs_.token_gap)) {
+      token = pending_.front();
+      if (token->id < 0) {
+        std::vector<int> free_ids;
+        for (int i = 0; i < kSlots; i++)
+          if (!by_id_[i]) free_ids.push_back(i);
+        if (!free_ids.empty()) {
+          token->id = free_ids[rnd(free_ids.size())];
+          by_id_[token->id] = token;
+          if (token->abort_before) abort_level_ |= 1u << token->id;
+        }
+      }
+      token_valid = token->id >= 0;
+    }
+    if (token_valid) {
+      JobFields f{};
+      const pcp::Descriptor& x = token->desc;
+      f.id = token->id;
+      f.ring_index = ring_index_;
+      f.tag = x.tag;
+      f.n_log2 = x.n_log2;
+      f.k = x.k;
+      f.e = x.e;
+      f.crc_len = x.crc_len;
+      f.crc_poly = x.crc_poly & 0xffffff;
+      f.crc_init = x.crc_init & 0xffffff;
+      f.flags = x.flags;
+      f.list_size = 1;
+      f.profile_id = 0;
+      f.mask_addr = x.mask_addr;
+      f.in_addr = x.in_addr;
+      f.out_addr = x.out_addr;
+      f.comb_addr = 0xdead0000;
+      put_job(d.job_i, 8, f);
+      put_bits(d.job_i, 0, 8, token->token_status);
+    }
+    d.job_valid_i = token_valid;
+    d.done_ready_i = !chance(knobs_.done_stall);
+
+    // aborts after a delay
+    for (Job* j : inflight_) {
+      bool late = !j->aborted && j->abort_after_wb >= 0 && j->wb_started && cycle_ >= j->wb_cycle + uint64_t(j->abort_after_wb);
+      if (late || (j->abort_after >= 0 && !j->aborted && cycle_ >= j->accept_cycle + uint64_t(j->abort_after))) {
+        j->aborted = true;
+        j->abort_cycle = cycle_;
+        abort_level_ |= 1u << j->id;
+      }
+    }
+    d.abort_i = abort_level_;
+
+    // read clients share one data path, a beat a cycle
+    bool rd_allow = !chance(knobs_.rd_gap);
+    bool mask_first = (rd_turn_ ^= 1);
+    bool mv = false, pv = false;
+    present(mask_rd_, d.mask_beat_i, rd_allow && (mask_first || !pay_rd_.busy), mv);
+    present(pay_rd_, d.pay_beat_i, rd_allow && !mv, pv);
+    d.mask_beat_valid_i = mv;
+    d.pay_beat_valid_i = pv;
+    d.mask_req_ready_i = !mask_rd_.busy && !chance(knobs_.req_stall);
+    d.pay_req_ready_i = !pay_rd_.busy && !chance(knobs_.req_stall);
+
+    d.wr_req_ready_i = !wr_.busy && !chance(knobs_.req_stall);
+    if (d.wr_req_valid_o && !wr_.busy) {
+      uint64_t addr = get_bits(d.wr_req_o, 33, 64);
+      for (Job* j : inflight_) {
+        if (j->out_buf.addr != addr || !j->abort_at_wr_req) continue;
+        if (!j->aborted) {
+          j->aborted = true;
+          j->abort_cycle = cycle_;
+          abort_level_ |= 1u << j->id;
+          d.abort_i = abort_level_;
+          stats_.window_aborts++;
+        }
+        if (cycle_ < j->abort_cycle + 3) d.wr_req_ready_i = 0;
+      }
+    }
+    d.wr_beat_ready_i = wr_.busy && wr_.got < wr_.beats && !chance(knobs_.wr_stall);
+    d.wr_done_valid_i = wr_.busy && wr_.got == wr_.beats && wr_.resp_wait == 0;
+    d.wr_done_status_i = wr_.status;
+
+    d.clk_i = 0;
+    d.eval();
+
+    // handshakes of this edge
+    bool job_fire = d.job_valid_i && d.job_ready_o;
+    bool done_fire = d.done_valid_o && d.done_ready_i;
+    bool mreq = d.mask_req_valid_o && d.mask_req_ready_i;
+    bool preq = d.pay_req_valid_o && d.pay_req_ready_i;
+    bool mbeat = d.mask_beat_valid_i && d.mask_beat_ready_o;
+    bool pbeat = d.pay_beat_valid_i && d.pay_beat_ready_o;
+    bool wreq = d.wr_req_valid_o && d.wr_req_ready_i;
+    bool wbeat = d.wr_beat_valid_o && d.wr_beat_ready_i;
+    bool wdone = d.wr_done_valid_i && d.wr_done_ready_o;
+    if (verbose_ && (job_fire || done_fire || mreq || preq || mbeat || pbeat || wreq || wbeat || wdone))
+      printf("%6llu job%d done%d mreq%d preq%d mbeat%d pbeat%d wreq%d wbeat%d wdone%d\n",
+             (unsigned long long)cycle_, job_fire, done_fire, mreq, preq, mbeat, pbeat, wreq, wbeat, wdone);
+
+    // write-back starts in the first cycle of each write request, and only then
+    bool wreq_first = d.wr_req_valid_o && !wr_req_waiting_;
+    if (d.wb_start_valid_o) {
+      Job* j = by_id_[d.wb_start_id_o & 7];
+      if (!j || !wreq_first || j->out_buf.addr != get_bits(d.wr_req_o, 33, 64))
+        fail("write-back start not in the first cycle of the job's write request");
+      if (j) {
+        if (j->wb_started) fail("second write-back start");
+        if (j->aborted && j->abort_cycle < cycle_) fail("write-back started after the job's abort");
+        j->wb_started = true;
+        j->wb_cycle = cycle_;
+      }
+    } else if (wreq_first) {
+      fail("write request without a write-back start");
+    }
+    wr_req_waiting_ = d.wr_req_valid_o && !d.wr_req_ready_i;
+    if (mreq) start_read(mask_rd_, get_bits(d.mask_req_o, 33, 64), uint32_t(get_bits(d.mask_req_o, 1, 32)),
+                         get_bits(d.mask_req_o, 0, 1), true);
+    if (preq) start_read(pay_rd_, get_bits(d.pay_req_o, 33, 64), uint32_t(get_bits(d.pay_req_o, 1, 32)),
+                         get_bits(d.pay_req_o, 0, 1), false);
+    if (mask_rd_.busy && d.mask_cancel_o && mask_rd_.cancel_wait < 0) {
+      mask_rd_.cancel_wait = rnd(6);
+      stats_.cancels++;
+    }
+    if (pay_rd_.busy && d.pay_cancel_o && pay_rd_.cancel_wait < 0) {
+      pay_rd_.cancel_wait = rnd(6);
+      stats_.cancels++;
+    }
+    uint32_t wbeat_copy[5];
+    for (int w = 0; w < 5; w++) wbeat_copy[w] = d.wr_beat_o[w];
+    uint64_t wreq_addr = get_bits(d.wr_req_o, 33, 64);
+    uint32_t wreq_len = uint32_t(get_bits(d.wr_req_o, 1, 32));
+    bool wreq_sg = get_bits(d.wr_req_o, 0, 1);
+
+    JobFields done_job{};
+    if (done_fire) done_job = get_job(d.done_o, kDoneJobLsb);
+    if (done_fire) {
+      if (inflight_.empty()) {
+        fail("completion with no job in flight");
+      } else {
+        Job* j = inflight_.front();
+        inflight_.pop_front();
+        check_done(j, d);
+        j->done = true;
+        by_id_[j->id] = nullptr;
+        abort_level_ &= ~(1u << j->id);
+      }
+    }
+
+    d.clk_i = 1;
+    d.eval();
+    cycle_++;
+
+    if (job_fire) {
+      pending_.pop_front();
+      token->accept_cycle = cycle_ - 1;
+      inflight_.push_back(token);
+      ring_index_++;
+      bool works = !token->token_status && !token->abort_before;
+      if (!works) {
+        forbidden_.insert(token->mask_buf.addr);
+        forbidden_.insert(token->pay_buf.addr);
+        forbidden_.insert(token->out_buf.addr);
+      }
+    }
+    if (mbeat) taken(mask_rd_);
+    if (pbeat) taken(pay_rd_);
+    if (mask_rd_.cancel_wait > 0) mask_rd_.cancel_wait--;
+    if (pay_rd_.cancel_wait > 0) pay_rd_.cancel_wait--;
+    if (wreq) start_write(wreq_addr, wreq_len, wreq_sg);
+    if (wbeat) write_beat(wbeat_copy);
+    if (wr_.busy && wr_.got == wr_.beats && wr_.resp_wait > 0) wr_.resp_wait--;
+    if (wdone) {
+      wr_.job->wr_done_cycle = cycle_ - 1;
+      wr_.busy = false;
+    }
+  }
+
+  void reset() {
+    Vpcp_enc& d = *dut_;
+    d.rst_ni = 0;
+    d.clk_i = 0;
+    d.job_valid_i = 0;
+    d.done_ready_i = 0;
+    d.abort_i = 0;
+    d.mask_req_ready_i = 0;
+    d.pay_req_ready_i = 0;
+    d.mask_beat_valid_i = 0;
+    d.pay_beat_valid_i = 0;
+    d.wr_req_ready_i = 0;
+    d.wr_beat_ready_i = 0;
+    d.wr_done_valid_i = 0;
+    for (int i = 0; i < 3; i++) {
+      d.clk_i = 0;
+      d.eval();
+      d.clk_i = 1;
+      d.eval();
+    }
+    d.rst_ni = 1;
+  }
+
+  // run until every job has completed or the watchdog fires
+  bool run(uint64_t limit) {
+    uint64_t start = cycle_;
+    while (!pending_.empty() || !inflight_.empty()) {
+      step();
+      if (cycle_ - start > limit) {
+        fail("watchdog: " + std::to_string(pending_.size()) + " jobs not taken, " +
+             std::to_string(inflight_.size()) + " not completed");
+        return false;
+      }
+    }
+    for (int i = 0; i < 50; i++) step();
+    return true;
+  }
+};
+
+// stimulus
+std::vector<uint8_t> random_bits(std::mt19937_64& rng, size_t n) {
+  std::vector<uint8_t> b(n);
+  for (auto& x : b) x = rng() & 1;
+  return b;
+}
+
+struct Shape {
+  int n_log2, k, crc, e;
+  bool puncture;
+};
+
+pcp::Descriptor make_desc(const Shape& s, std::mt19937_64& rng) {
+  pcp::Descriptor d;
+  d.n_log2 = s.n_log2;
+  d.k = s.k;
+  d.e = s.e;
+  d.crc_len = s.crc;
+  d.crc_poly = uint32_t(rng()) & 0xffffff;
+  d.crc_init = uint32_t(rng()) & 0xffffff;
+  d.flags = s.puncture ? pcp::FLAG_PUNCTURE : 0;
+  return d;
+}
+
+// frozen set: reliability order, or random clear positions, with the shortened tail frozen
+std::vector<uint8_t> make_frozen(const Shape& s, bool random_set, std::mt19937_64& rng) {
+  int n = 1 << s.n_log2;
+  std::vector<uint8_t> frozen;
+  if (!random_set) {
+    frozen = pcp::frozen_bhattacharyya(s.n_log2, s.k, 2.0);
+    if (!s.puncture && s.e < n) {
+      // move clear positions out of the shortened tail, keeping K
+      int moved = 0;
+      for (int i = s.e; i < n; i++)
+        if (!frozen[i]) {
+          frozen[i] = 1;
+          moved++;
+        }
+      for (int i = s.e - 1; i >= 0 && moved; i--)
+        if (frozen[i]) {
+          frozen[i] = 0;
+          moved--;
+        }
+    }
+  } else {
+    int limit = (!s.puncture && s.e < n) ? s.e : n;
+    frozen.assign(n, 1);
+    std::vector<int> pos(limit);
+    for (int i = 0; i < limit; i++) pos[i] = i;
+    for (int i = 0; i < s.k; i++) {
+      int r = i + int(rng() % (limit - i));
+      std::swap(pos[i], pos[r]);
+      frozen[pos[i]] = 0;
+    }
+  }
+  return frozen;
+}
+
+Job* add_shape(Bench& b, const Shape& s, bool random_set, uint16_t extra_flags = 0) {
+  pcp::Descriptor d = make_desc(s, b.rng_);
+  d.flags |= extra_flags;
+  std::vector<uint8_t> frozen = make_frozen(s, random_set, b.rng_);
+  std::vector<uint8_t> payload = pcp::pack_bits(random_bits(b.rng_, s.k - s.crc));
+  // unused high bits of the last payload byte are ignored
+  if ((s.k - s.crc) % 8) payload.back() |= uint8_t(0xff << ((s.k - s.crc) % 8)) & uint8_t(b.rng_());
+  return b.add_job(d, pcp::pack_bits(frozen), payload);
+}
+
+Shape random_shape(std::mt19937_64& rng, int max_log2) {
+  Shape s;
+  s.n_log2 = 5 + int(rng() % (max_log2 - 4));
+  int n = 1 << s.n_log2;
+  s.k = 1 + int(rng() % n);
+  s.crc = int(rng() % std::min(25, s.k));
+  s.e = s.k + int(rng() % (n - s.k + 1));
+  s.puncture = rng() & 1;
+  return s;
+}
+
+struct Result {
+  int passed = 0;
+  int failed = 0;
+};
+
+void report(Result& r, const std::string& name, Bench& b, bool ok) {
+  ok = ok && b.failures_ == 0;
+  printf("%-44s %s\n", name.c_str(), ok ? "pass" : "FAIL");
+  (ok ? r.passed : r.failed)++;
+}
+
+// tests
+void test_shapes(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  int nmax = kNMaxLog2;
+  const Shape shapes[] = {
+      {5, 1, 0, 32, false},      {5, 32, 0, 32, false},     {5, 31, 8, 32, false},    {5, 16, 6, 17, false},
+      {6, 40, 11, 50, true},     {7, 64, 16, 100, false},   {8, 128, 24, 255, true},  {10, 512, 0, 1024, false},
+      {10, 860, 24, 1024, false}, {11, 1723, 11, 2048, false}, {11, 1024, 16, 1500, true},
+      {10, 1023, 24, 1024, false}, {12, 3000, 24, 3001, false}};
+  for (const Shape& s : shapes)
+    if (s.n_log2 <= nmax) add_shape(b, s, false);
+  if (nmax >= 15) {
+    add_shape(b, {14, 14746, 24, 16384, false}, false);
+    add_shape(b, {15, 27568, 24, 32768, false}, false);
+    add_shape(b, {15, 29492, 24, 30000, true}, false);
+  }
+  bool ok = b.run(400000);
+  report(r, "standard codes and rate matching", b, ok);
+}
+
+void test_random(Result& r, uint64_t seed, int count, bool random_set, const std::string& name) {
+  Bench b(seed);
+  b.reset();
+  for (int i = 0; i < count; i++) {
+    Shape s = random_shape(b.rng_, i % 10 == 0 ? kNMaxLog2 : std::min(kNMaxLog2, 12));
+    uint16_t flags = 0;
+    if (b.chance(3)) flags |= pcp::FLAG_IN_SG;
+    if (b.chance(3)) flags |= pcp::FLAG_OUT_SG;
+    add_shape(b, s, random_set, flags);
+  }
+  bool ok = b.run(4000000);
+  report(r, name, b, ok);
+}
+
+void test_invalid(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  for (int i = 0; i < 60; i++) {
+    Shape s = random_shape(b.rng_, std::min(kNMaxLog2, 11));
+    if (s.k < 4) s.k = 4;
+    if (s.e < s.k) s.e = s.k;
+    if (s.crc >= s.k) s.crc = 0;
+    Job* j = add_shape(b, s, true);
+    if (i % 2) {
+      // mask with more or fewer clear positions than K
+      std::vector<uint8_t> frozen = pcp::unpack_bits(j->mask, 1u << s.n_log2);
+      int n = 1 << s.n_log2;
+      int flip = int(b.rng_() % n);
+      frozen[flip] ^= 1;
+      if (b.chance(2)) frozen[(flip + 1) % n] ^= 1;
+      std::vector<uint8_t> mask = pcp::pack_bits(frozen);
+      for (size_t k = 0; k < mask.size(); k++) b.mem_.write(j->mask_buf.addr + k, mask[k]);
+      j->mask = mask;
+      pcp::Build build;
+      build.lanes = kLanes;
+      build.n_max_log2 = kNMaxLog2;
+      j->expect = pcp::encode_job(j->desc, 0, mask, j->payload, build);
+    }
+  }
+  bool ok = b.run(1000000);
+  printf("  %d INVALID, %d OK\n", b.stats_.status[pcp::ST_INVALID], b.stats_.status[pcp::ST_OK]);
+  if (b.stats_.status[pcp::ST_INVALID] == 0) b.fail("no INVALID job");
+  report(r, "mask weight differing from K", b, ok);
+}
+
+void test_errors(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  for (int i = 0; i < 120; i++) {
+    Shape s = random_shape(b.rng_, std::min(kNMaxLog2, 11));
+    int kind = i % 6;
+    uint16_t flags = 0;
+    if (kind == 2) flags |= pcp::FLAG_IN_SG;
+    if (kind == 4) flags |= pcp::FLAG_OUT_SG;
+    Job* j = add_shape(b, s, false, flags);
+    size_t mask_beats = (pcp::mask_bytes(j->desc) + 15) / 16;
+    size_t pay_beats = (pcp::encode_in_bytes(j->desc) + 15) / 16;
+    switch (kind) {
+      case 0:
+        j->mask_buf.fault = FAULT_DMA;
+        j->mask_buf.fault_beat = int(b.rnd(mask_beats));
+        break;
+      case 1:
+        j->pay_buf.fault = FAULT_DMA;
+        j->pay_buf.fault_beat = int(b.rnd(pay_beats));
+        break;
+      case 2:
+        j->pay_buf.fault = FAULT_SG;
+        j->pay_buf.fault_beat = int(b.rnd(pay_beats));
+        break;
+      case 3:
+        j->wr_fault = FAULT_DMA;
+        break;
+      case 4:
+        j->wr_fault = FAULT_SG;
+        break;
+      default:
+        break;
+    }
+  }
+  bool ok = b.run(4000000);
+  printf("  %d DMA_ERROR, %d SG_ERROR, %d OK\n", b.stats_.status[pcp::ST_DMA_ERROR], b.stats_.status[pcp::ST_SG_ERROR],
+         b.stats_.status[pcp::ST_OK]);
+  report(r, "read and write errors", b, ok);
+}
+
+void test_tokens_and_aborts(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  for (int i = 0; i < 144; i++) {
+    Shape s = random_shape(b.rng_, std::min(kNMaxLog2, 11));
+    Job* j = add_shape(b, s, false);
+    switch (i % 6) {
+      case 0:
+        j->token_status = (i % 12) ? pcp::ST_INVALID : pcp::ST_UNSUPPORTED;
+        break;
+      case 1:
+        j->abort_before = true;
+        break;
+      case 2:
+        j->abort_after = int(b.rnd(40));
+        break;
+      case 3:
+        j->abort_after = int(b.rnd(3000));
+        break;
+      case 4:
+        j->abort_at_wr_req = true;
+        break;
+      case 5:
+        j->abort_after_wb = int(b.rnd(20));
+        break;
+      default:
+        break;
+    }
+  }
+  bool ok = b.run(4000000);
+  printf("  %d read cancels, %d aborts at the write request, %d ended ABORTED, %d finished before their abort\n",
+         b.stats_.cancels, b.stats_.window_aborts, b.stats_.aborted, b.stats_.completed_after_abort);
+  if (b.stats_.cancels == 0 || b.stats_.window_aborts == 0 || b.stats_.completed_after_abort == 0) {
+    b.fail("an abort case was not reached");
+  }
+  report(r, "failed tokens and aborts", b, ok);
+}
+
+// back-to-back frames of the largest lengths, masks alternating; the memory answers quickly
+void test_throughput(Result& r, uint64_t seed, int rd_gap, bool mixed, double& bits_per_cycle) {
+  Bench b(seed);
+  b.knobs_ = Knobs{rd_gap, 0, 0, 20, 40, 0, 0};
+  b.reset();
+  const int frames = 12;
+  std::vector<Job*> list;
+  uint64_t bits = 0;
+  for (int i = 0; i < frames; i++) {
+    int n_log2 = kNMaxLog2 - (mixed ? i % 3 : 0);
+    int n = 1 << n_log2;
+    int k = n_log2 == 15 ? 29492 : (n * 9) / 10;
+    Shape s{n_log2, k, 24, n, false};
+    list.push_back(add_shape(b, s, i % 2 == 1));
+    if (i >= 2) bits += n;
+  }
+  bool ok = b.run(200000);
+  uint64_t first = list[1]->wr_done_cycle;
+  uint64_t last = list[frames - 1]->wr_done_cycle;
+  bits_per_cycle = double(bits) / double(last - first);
+  char name[96];
+  snprintf(name, sizeof name, "back-to-back N=%d%s%s: %.1f coded bits/cycle", 1 << kNMaxLog2,
+           mixed ? " mixed with N/2, N/4" : "", rd_gap ? ", shared reads" : "", bits_per_cycle);
+  // 32 coded bits a cycle is the target of the default build; other builds must stream at 90 % of LANES
+  double floor = kLanes >= 64 ? 32.0 : 0.9 * kLanes;
+  if (rd_gap) floor = kLanes >= 64 ? 32.0 : 0.5 * kLanes;
+  ok = ok && bits_per_cycle >= floor;
+  report(r, name, b, ok);
+}
+
+// a shape for length 2^n_log2 with about nine tenths of the positions clear
+Shape dense_shape(std::mt19937_64& rng, int n_log2) {
+  int n = 1 << n_log2;
+  Shape s;
+  s.n_log2 = n_log2;
+  s.k = std::max(2, n * 9 / 10 - int(rng() % 3));
+  s.crc = n >= 1024 ? 24 : (n >= 128 ? 11 : 6);
+  s.e = n;
+  s.puncture = false;
+  return s;
+}
+
+// shapes of one length with random K, CRC, E and rate matching
+Shape shape_of_length(std::mt19937_64& rng, int n_log2) {
+  Shape s = random_shape(rng, n_log2);
+  while (s.n_log2 != n_log2) s = random_shape(rng, n_log2);
+  return s;
+}
+
+// frames of four lengths in turn, the longest between the two shortest, back to back
+void test_alternating(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 20, 40, 0, 0};
+  b.reset();
+  const int lengths[] = {5, 10, kNMaxLog2, 6};
+  for (int i = 0; i < 48; i++) add_shape(b, shape_of_length(b.rng_, lengths[i % 4]), i % 8 >= 4);
+  bool ok = b.run(1000000);
+  report(r, "back-to-back N=32, 1024, " + std::to_string(1 << kNMaxLog2) + ", 64 in turn", b, ok);
+}
+
+// random lengths back to back, so that frames ride behind longer ones or wait for the passes to drain
+void test_random_lengths(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 2, 6, 0, 0};
+  b.reset();
+  for (int i = 0; i < 300; i++) {
+    int n_log2 = 5 + int(b.rnd(kNMaxLog2 - 4));
+    if (b.chance(3)) n_log2 = kNMaxLog2 - int(b.rnd(3));
+    add_shape(b, shape_of_length(b.rng_, n_log2), b.chance(2));
+  }
+  bool ok = b.run(4000000);
+  report(r, "random lengths back to back", b, ok);
+}
+
+// a long run of the shortest frames
+void test_short_run(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 2, 6, 0, 0};
+  b.reset();
+  for (int i = 0; i < 1500; i++) {
+    uint16_t flags = 0;
+    if (b.chance(4)) flags |= pcp::FLAG_IN_SG;
+    if (b.chance(4)) flags |= pcp::FLAG_OUT_SG;
+    add_shape(b, shape_of_length(b.rng_, 5), i % 2 == 1, flags);
+  }
+  bool ok = b.run(1000000);
+  report(r, "1500 frames of N=32", b, ok);
+}
+
+// an abort in each cycle around the write request: before it the job writes nothing, from it on
+// the abort has no effect
+void test_abort_edge(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 10, 10, 0, 0};
+  b.reset();
+  int aborted = 0, kept = 0, boundary = 0;
+  for (int n_log2 : {5, 10, kNMaxLog2}) {
+    Shape s = dense_shape(b.rng_, n_log2);
+    Job* probe = add_shape(b, s, false);
+    b.run(200000);
+    int w = int(probe->wb_cycle - probe->accept_cycle);
+    for (int d = w - 3; d <= w + 2; d++) {
+      Job* j = add_shape(b, s, false);
+      j->abort_after = std::max(0, d);
+      b.run(200000);
+      if (j->wb_started) {
+        kept++;
+        if (j->abort_cycle == j->wb_cycle) boundary++;
+      } else {
+        aborted++;
+      }
+    }
+  }
+  printf("  %d aborted without a write, %d written in full, %d aborts in the write-back start cycle\n", aborted, kept,
+         boundary);
+  if (aborted == 0 || kept == 0 || boundary == 0) b.fail("the abort sweep missed the write-back start");
+  report(r, "abort around the write request", b, b.failures_ == 0);
+}
+
+// a lone frame with memory that answers at once: the write request follows within
+// LANES / 4 + 2 * max(1, N / LANES) + 32 cycles of the job being taken
+void test_latency(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 4, 4, 0, 0};
+  b.reset();
+  for (int n_log2 = 5; n_log2 <= kNMaxLog2; n_log2++) {
+    Job* j = add_shape(b, dense_shape(b.rng_, n_log2), false);
+    b.run(200000);
+    int words = std::max(1, (1 << n_log2) / kLanes);
+    int bound = kLanes / 4 + 2 * words + 32;
+    int w = int(j->wb_cycle - j->accept_cycle);
+    printf("  N=%d: write request %d cycles after the job was taken, bound %d\n", 1 << n_log2, w, bound);
+    if (!j->wb_started || w > bound) b.fail("lone frame latency above its bound");
+  }
+  report(r, "latency of a lone frame", b, b.failures_ == 0);
+}
+
+// sustained coded bits a cycle on back-to-back frames of one length
+double measure_rate(Result& r, uint64_t seed, int n_log2, const Knobs& knobs, const std::string& what, double floor) {
+  Bench b(seed);
+  b.knobs_ = knobs;
+  b.reset();
+  int frames = std::max(12, std::min(400, 4 * (1 << kNMaxLog2) / (1 << n_log2)));
+  std::vector<Job*> list;
+  uint64_t bits = 0;
+  for (int i = 0; i < frames; i++) {
+    list.push_back(add_shape(b, dense_shape(b.rng_, n_log2), i % 2 == 1));
+    if (i >= 2) bits += 1u << n_log2;
+  }
+  bool ok = b.run(4000000);
+  double rate = double(bits) / double(list[frames - 1]->wr_done_cycle - list[1]->wr_done_cycle);
+  char name[96];
+  snprintf(name, sizeof name, "N=%d%s: %.2f coded bits/cycle", 1 << n_log2, what.c_str(), rate);
+  report(r, name, b, ok && rate >= floor);
+  return rate;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+  Result r;
+  double bpc = 0;
+  test_shapes(r, seed);
+  test_random(r, seed + 1, 240, false, "random codes, reliability-ordered masks");
+  test_random(r, seed + 2, 240, true, "random codes, arbitrary masks");
+  test_invalid(r, seed + 3);
+  test_errors(r, seed + 4);
+  test_tokens_and_aborts(r, seed + 5);
+  test_throughput(r, seed + 6, 0, false, bpc);
+  test_throughput(r, seed + 7, 0, true, bpc);
+  test_throughput(r, seed + 8, 3, false, bpc);
+  test_alternating(r, seed + 9);
+  test_short_run(r, seed + 10);
+  test_random_lengths(r, seed + 14);
+  test_abort_edge(r, seed + 11);
+  test_latency(r, seed + 15);
+  for (int n_log2 : {5, 8, 10, 12, 15}) {
+    if (n_log2 > kNMaxLog2) continue;
+    measure_rate(r, seed + 12, n_log2, Knobs{0, 0, 0, 20, 40, 0, 0}, ", write response 20-40", 0);
+    measure_rate(r, seed + 13, n_log2, Knobs{0, 0, 0, 2, 4, 0, 0}, ", write response 2-4", 0);
+  }
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
+  printf("enc lanes %d: %d passed, %d failed\n", kLanes, r.passed, r.failed);
+  return r.failed ? 1 : 0;
+}

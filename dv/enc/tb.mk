@@ -1,0 +1,58 @@
+ENC_BUILD := build/enc
+ENC_SEED ?= 1
+VERILATOR ?= verilator
+
+ENC_RTL := rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/common/pcp_crc_par.sv \
+  $(shell cat rtl/enc/enc.f)
+ENC_DEPS := $(ENC_RTL) rtl/pcp_assert.svh rtl/enc/enc.f dv/enc/tb.mk dv/model/pcp_model.cpp dv/model/pcp_model.h
+ENC_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
+# state that reset does not clear starts random
+ENC_RUN_FLAGS = +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
+
+# encoder at the default and the layout geometry, crc engine at both widths
+ENC_CONFIGS := 64_15 16_12
+
+# $(1) is the compiler, $(2) the configuration LANES_NLOG2
+enc_geometry = -DPCP_LANES=$(word 1,$(subst _, ,$(1))) -DPCP_N_MAX_LOG2=$(word 2,$(subst _, ,$(1)))
+define enc_build
+	$(1) $(ENC_VFLAGS) $(call enc_geometry,$(2)) --top-module pcp_enc $(ENC_RTL) dv/enc/enc_tb.cpp \
+	  $(CURDIR)/dv/model/pcp_model.cpp -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $(call enc_geometry,$(2))" \
+	  --Mdir $(dir $@) -o Venc >/dev/null
+endef
+
+$(ENC_BUILD)/enc_%/Venc: $(ENC_DEPS) dv/enc/enc_tb.cpp
+	$(call enc_build,$(VERILATOR),$*)
+
+$(ENC_BUILD)/sim_enc_%/Venc: $(ENC_DEPS) dv/enc/enc_tb.cpp
+	$(call enc_build,$(SIM_VERILATE),$*)
+
+$(ENC_BUILD)/crc_%/Vcrc: rtl/pcp_pkg.sv rtl/common/pcp_crc_par.sv rtl/pcp_assert.svh dv/enc/crc_tb.cpp
+	$(VERILATOR) $(ENC_VFLAGS) -DPCP_LANES=$* --top-module pcp_crc_par rtl/pcp_pkg.sv rtl/common/pcp_crc_par.sv \
+	  dv/enc/crc_tb.cpp -CFLAGS "-std=c++17 -O1 -DWIDTH=$*" --Mdir $(ENC_BUILD)/crc_$* -o Vcrc >/dev/null
+
+ENC_BINS := $(ENC_CONFIGS:%=$(ENC_BUILD)/enc_%/Venc) $(ENC_BUILD)/crc_64/Vcrc $(ENC_BUILD)/crc_16/Vcrc
+ENC_SIM_BINS := $(ENC_CONFIGS:%=$(ENC_BUILD)/sim_enc_%/Venc)
+
+# run each binary and add up the closing lines; a binary that stops early counts as failed
+define enc_run
+	@passed=0; failed=0; \
+	for bin in $(1); do \
+	  $$bin $(ENC_RUN_FLAGS) | tee $(ENC_BUILD)/last.log; \
+	  line=$$(tail -n 1 $(ENC_BUILD)/last.log); \
+	  p=$$(echo "$$line" | sed -n 's/.*: \([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
+	  f=$$(echo "$$line" | sed -n 's/.*: \([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
+	  if [ -z "$$p" ]; then p=0; f=1; fi; \
+	  passed=$$((passed + p)); failed=$$((failed + f)); \
+	done; \
+	echo "enc: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+test-enc: $(ENC_BINS)
+	$(call enc_run,$^)
+
+test-enc-sim: $(ENC_SIM_BINS)
+	$(call enc_run,$^)
+
+TESTS += test-enc
+.PHONY: test-enc test-enc-sim
