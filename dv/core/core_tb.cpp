@@ -91,35 +91,8 @@ struct Result {
   uint32_t cycles = 0;
 };
 
-// charges of "Node latencies and the bound" in the decoder specification
-uint64_t table_charge(const std::vector<uint8_t>& records, size_t& next, int stage) {
-  const uint8_t kind = records.at(next++);
-  const uint64_t beats = std::max<uint64_t>(1, (uint64_t(1) << (stage - 1)) / kLanes);
-  switch (kind) {
-    case pcp::REC_INTERNAL: {
-      uint64_t cycles = 2 * beats;
-      cycles += table_charge(records, next, stage - 1);
-      cycles += table_charge(records, next, stage - 1);
-      return cycles;
-    }
-    case pcp::REC_RATE0:
-      return 1;
-    case pcp::REC_RATE1:
-      return stage >= 8 ? std::max<uint64_t>(beats, 3) : beats;
-    case pcp::REC_REP:
-    case pcp::REC_SPC:
-      return beats + 4;
-    case pcp::REC_REPSPC:
-      return 2;
-    default:
-      return 1;
-  }
-}
-
-uint64_t table_bound(const std::vector<uint8_t>& records, int n) {
-  size_t next = 0;
-  return table_charge(records, next, n);
-}
+// the bound of the decoder specification, as the reference model computes it
+uint64_t table_bound(const std::vector<uint8_t>& records, int n) { return pcp::bound_l1(records, n, kLanes); }
 
 class Bench {
  public:

@@ -1,0 +1,188 @@
+#ifndef PCP_MODEL_H
+#define PCP_MODEL_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace pcp {
+
+// node records of a compiled profile
+enum Record : uint8_t {
+  REC_INTERNAL = 0,
+  REC_RATE0 = 1,
+  REC_RATE1 = 2,
+  REC_REP = 3,
+  REC_SPC = 4,
+  REC_REPSPC = 5,
+  REC_LEAF_IF = 6
+};
+
+// completion status codes
+enum Status : uint8_t {
+  ST_OK = 0,
+  ST_INVALID = 1,
+  ST_UNSUPPORTED = 2,
+  ST_DMA_ERROR = 3,
+  ST_SG_ERROR = 4,
+  ST_ABORTED = 5
+};
+
+enum Flag : uint16_t {
+  FLAG_ADAPTIVE = 1u << 0,
+  FLAG_OUT_CODEWORD = 1u << 1,
+  FLAG_COMBINE = 1u << 2,
+  FLAG_PUNCTURE = 1u << 3,
+  FLAG_IN_SG = 1u << 4,
+  FLAG_OUT_SG = 1u << 5,
+  FLAG_COMB_SG = 1u << 6
+};
+
+constexpr uint16_t FLAGS_DEC_VALID = 0x007F;
+constexpr uint16_t FLAGS_ENC_VALID = 0x0038;
+
+// code conventions
+std::vector<uint8_t> polar_transform(const std::vector<uint8_t>& u);
+std::vector<int> info_positions(const std::vector<uint8_t>& frozen);
+
+// profile compiler
+int classify(const std::vector<uint8_t>& frozen, size_t start, size_t length);
+std::vector<uint8_t> compile_profile(const std::vector<uint8_t>& frozen);
+std::vector<uint64_t> pack_records(const std::vector<uint8_t>& records);
+
+// fixed point
+int sat_channel(int value);
+int sat_alpha(int value);
+int f_min_sum(int a, int b);
+int g_sum(int a, int b, int beta);
+
+std::vector<int8_t> front_end(const std::vector<int8_t>& input, int n, int e, bool puncture);
+std::vector<int8_t> combine(const std::vector<int8_t>& channel, const std::vector<int8_t>& stored);
+
+// decoding at L = 1 on the compiled schedule
+std::vector<uint8_t> decode_l1(const std::vector<int8_t>& channel, const std::vector<uint8_t>& records, int n);
+uint64_t bound_l1(const std::vector<uint8_t>& records, int n, int lanes);
+
+// crc and encoder
+uint32_t crc(const std::vector<uint8_t>& bits, int len, uint32_t poly, uint32_t init);
+std::vector<uint8_t> attach_crc(const std::vector<uint8_t>& payload, int crc_len, uint32_t poly, uint32_t init);
+std::vector<uint8_t> encode_codeword(const std::vector<uint8_t>& info, const std::vector<uint8_t>& frozen);
+std::vector<uint8_t> rate_match(const std::vector<uint8_t>& codeword, int e, bool puncture);
+std::vector<uint8_t> encode(const std::vector<uint8_t>& payload, const std::vector<uint8_t>& frozen, int crc_len,
+                            uint32_t poly, uint32_t init, int e, bool puncture);
+
+// construction
+std::vector<double> bhattacharyya_log(int n, double design_snr_db, double rate);
+std::vector<uint8_t> frozen_bhattacharyya(int n, int k, double design_snr_db);
+
+// bit streams, packed lsb first
+std::vector<uint8_t> pack_bits(const std::vector<uint8_t>& bits);
+std::vector<uint8_t> unpack_bits(const std::vector<uint8_t>& bytes, size_t count);
+
+// seeded generators
+class Rng {
+ public:
+  explicit Rng(uint64_t seed);
+  uint64_t next();
+  uint32_t below(uint32_t bound);
+  double uniform();
+  double gaussian();
+
+ private:
+  uint64_t state_;
+  bool have_spare_ = false;
+  double spare_ = 0.0;
+};
+
+std::vector<double> bpsk_awgn(const std::vector<uint8_t>& bits, double ebn0_db, double rate, Rng& rng);
+std::vector<int8_t> quantize(const std::vector<double>& received, double scale);
+std::vector<int8_t> noiseless_llrs(const std::vector<uint8_t>& bits, int magnitude);
+
+// descriptors and completion records
+struct Descriptor {
+  uint32_t tag = 0;
+  uint8_t n_log2 = 0;
+  uint8_t list_size = 1;
+  uint16_t flags = 0;
+  uint16_t k = 0;
+  uint16_t e = 0;
+  uint8_t crc_len = 0;
+  uint16_t profile_id = 0;
+  uint32_t crc_poly = 0;
+  uint32_t crc_init = 0;
+  uint64_t mask_addr = 0;
+  uint64_t in_addr = 0;
+  uint64_t out_addr = 0;
+  uint64_t comb_addr = 0;
+};
+
+std::vector<uint8_t> pack_descriptor(const Descriptor& desc);
+Descriptor unpack_descriptor(const std::vector<uint8_t>& bytes);
+
+struct Completion {
+  uint32_t tag = 0;
+  uint8_t status = 0;
+  uint8_t type = 0;
+  uint8_t flags = 0;
+  uint8_t list_used = 0;
+  uint8_t attempts = 0;
+  uint8_t reserved_09 = 0;
+  uint16_t ring_index = 0;
+  uint32_t cycles = 0;
+  uint32_t select_cycles = 0;
+  bool reserved_zero = true;
+};
+
+std::vector<uint8_t> pack_completion(const Completion& record);
+Completion unpack_completion(const std::vector<uint8_t>& bytes);
+
+struct Build {
+  int lanes = 64;
+  int n_max_log2 = 15;
+  bool list_en = true;
+  bool combine_en = true;
+};
+
+uint8_t validate(const Descriptor& desc, bool decode, const Build& build);
+int mask_weight(const std::vector<uint8_t>& frozen);
+
+// buffer lengths in bytes
+size_t mask_bytes(const Descriptor& desc);
+size_t decode_in_bytes(const Descriptor& desc);
+size_t decode_out_bytes(const Descriptor& desc);
+size_t encode_in_bytes(const Descriptor& desc);
+size_t encode_out_bytes(const Descriptor& desc);
+
+struct DecodeJob {
+  Completion record;
+  bool modelled = true;
+  bool reads_mask = false;
+  bool reads_input = false;
+  bool writes_output = false;
+  bool writes_comb = false;
+  std::vector<uint8_t> output;
+  std::vector<int8_t> comb_after;
+  std::vector<uint8_t> codeword;
+  std::vector<uint8_t> records;
+  uint64_t bound = 0;
+};
+
+struct EncodeJob {
+  Completion record;
+  bool reads_mask = false;
+  bool reads_payload = false;
+  bool output_defined = false;
+  std::vector<uint8_t> output;
+  std::vector<uint8_t> codeword;
+};
+
+DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
+                     const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build);
+EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
+                     const std::vector<uint8_t>& payload, const Build& build);
+
+std::string status_name(uint8_t status);
+
+}  // namespace pcp
+
+#endif

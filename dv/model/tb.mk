@@ -1,0 +1,27 @@
+MODEL_DIR      := dv/model
+MODEL_BUILD    := $(BUILD)/model
+MODEL_CXX      ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+MODEL_PYTHON   ?= python3
+MODEL_SOURCES  := $(MODEL_DIR)/pcp_model.cpp $(MODEL_DIR)/pcp_model.h
+
+$(MODEL_BUILD)/model_test: $(MODEL_DIR)/model_test.cpp $(MODEL_SOURCES)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_DIR)/pcp_model.cpp
+
+$(MODEL_BUILD)/model_tool: $(MODEL_DIR)/model_tool.cpp $(MODEL_SOURCES)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_DIR)/pcp_model.cpp
+
+# a failed reference run leaves no case file, which the model test counts as a failure
+.PHONY: test-model accuracy
+test-model: $(MODEL_BUILD)/model_test
+	@rm -f $(MODEL_BUILD)/gf2_cases.txt
+	-$(MODEL_PYTHON) $(MODEL_DIR)/gf2_reference.py cases $(MODEL_BUILD)/gf2_cases.txt 1
+	$(MODEL_BUILD)/model_test $(MODEL_BUILD)/gf2_cases.txt
+
+# outside make test: about six minutes
+accuracy: $(MODEL_BUILD)/model_tool
+	$(MODEL_PYTHON) $(MODEL_DIR)/accuracy.py $(MODEL_BUILD)/model_tool $(MODEL_BUILD)/accuracy
+
+TESTS += test-model
