@@ -1,0 +1,355 @@
+#ifndef PCP_TB_H
+#define PCP_TB_H
+
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <exception>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "axi_mem.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace pcp {
+
+// test results
+
+struct TestAbort : std::exception {};
+
+struct TestState {
+  std::string name;
+  uint64_t seed = 1;
+  std::vector<std::string> failures;
+  unsigned checks = 0;
+  bool verbose = false;
+  std::string context;
+};
+
+inline TestState& test_state() {
+  static TestState state;
+  return state;
+}
+
+inline void vfail(const char* fmt, va_list ap) {
+  char buf[1024];
+  vsnprintf(buf, sizeof buf, fmt, ap);
+  TestState& s = test_state();
+  if (s.failures.size() < 100) s.failures.push_back(s.context.empty() ? std::string(buf) : s.context + ": " + buf);
+  if (s.verbose) fprintf(stderr, "  fail: %s\n", buf);
+}
+
+inline void fail(const char* fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vfail(fmt, ap);
+  va_end(ap);
+}
+
+[[noreturn]] inline void fatal(const char* fmt, ...) {
+  va_list ap;
+  va_start(ap, fmt);
+  vfail(fmt, ap);
+  va_end(ap);
+  throw TestAbort();
+}
+
+inline bool check(bool cond, const char* fmt, ...) {
+  test_state().checks++;
+  if (!cond) {
+    va_list ap;
+    va_start(ap, fmt);
+    vfail(fmt, ap);
+    va_end(ap);
+  }
+  return cond;
+}
+
+inline void note(const char* fmt, ...) {
+  if (!test_state().verbose) return;
+  va_list ap;
+  va_start(ap, fmt);
+  fprintf(stderr, "  ");
+  vfprintf(stderr, fmt, ap);
+  fprintf(stderr, "\n");
+  va_end(ap);
+}
+
+#define PCP_CHECK_EQ(seen, expected, what)                                                                \
+  pcp::check(uint64_t(seen) == uint64_t(expected), "%s: expected 0x%llx, seen 0x%llx", what,             \
+             (unsigned long long)(uint64_t(expected)), (unsigned long long)(uint64_t(seen)))
+
+// test registry
+
+struct TestEntry {
+  const char* name;
+  void (*fn)();
+};
+
+inline std::vector<TestEntry>& registry() {
+  static std::vector<TestEntry> tests;
+  return tests;
+}
+
+struct TestRegistrar {
+  TestRegistrar(const char* name, void (*fn)()) { registry().push_back({name, fn}); }
+};
+
+#define PCP_TEST(name)                                              \
+  static void test_##name();                                        \
+  static pcp::TestRegistrar registrar_##name(#name, test_##name);   \
+  static void test_##name()
+
+struct Options {
+  uint64_t seed = 1;
+  int rand_reset = 0;
+  std::vector<std::string> tests;
+  bool list = false;
+  bool verbose = false;
+  std::vector<std::string> verilator_args;
+  std::string coverage_dir = ".";
+};
+
+inline Options& options() {
+  static Options opts;
+  return opts;
+}
+
+// clock, reset and agents around one Verilated top
+
+template <class Top>
+class Tb {
+ public:
+  explicit Tb(const AxiMemConfig& mem_config = AxiMemConfig(), uint64_t watchdog = 200000)
+      : context_(new VerilatedContext), watchdog_(watchdog) {
+    std::vector<const char*> args{"tb"};
+    for (auto& a : options().verilator_args) args.push_back(a.c_str());
+    context_->commandArgs(int(args.size()), args.data());
+    context_->fatalOnError(false);
+    context_->randSeed(int(test_state().seed & 0x7FFFFFFF));
+    if (options().rand_reset) context_->randReset(options().rand_reset);
+    top_.reset(new Top(context_.get()));
+    mem_.reset(new AxiMem<Top>(top_.get(), test_state().seed, mem_config));
+
+    // a falling rst_ni, because an asynchronous reset that starts low has no edge to act on
+    top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->eval();
+    top_->rst_ni = 0;
+    top_->eval();
+  }
+
+  ~Tb() {
+    top_->final();
+    drain_errors();
+#if VM_COVERAGE
+    static unsigned instance = 0;
+    std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
+    context_->coveragep()->write(path.c_str());
+#endif
+  }
+
+  Top* top() { return top_.get(); }
+  AxiMem<Top>& mem() { return *mem_; }
+  VerilatedContext* context() { return context_.get(); }
+  uint64_t cycle() const { return cycle_; }
+  bool rst_ni() const { return rst_ni_; }
+  unsigned edges_high() const { return edges_high_; }
+
+  // a test that provokes a design assertion on purpose counts it instead of failing
+  void expect_design_errors(bool on) { expect_errors_ = on; }
+  uint64_t design_errors() const { return design_errors_; }
+
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
+  void add_watchdog(uint64_t cycles) { watchdog_ += cycles; }
+
+  // hooks run before each rising edge (sample) and after it (drive)
+  void on_before_edge(std::function<void()> fn) { before_.push_back(std::move(fn)); }
+  void on_after_edge(std::function<void()> fn) { after_.push_back(std::move(fn)); }
+
+  void step(unsigned n = 1) {
+    for (unsigned i = 0; i < n; i++) step_one();
+  }
+
+  // step until pred() holds, failing after limit cycles
+  template <class Pred>
+  void wait_until(Pred pred, uint64_t limit, const char* what) {
+    uint64_t end = cycle_ + limit;
+    while (!pred()) {
+      if (cycle_ >= end) fatal("timeout after %llu cycles waiting for %s", (unsigned long long)limit, what);
+      step_one();
+    }
+  }
+
+  // reset the block alone; the memory keeps every burst in flight
+  void reset_block(unsigned cycles = 4, bool wait_out = true) {
+    assert_reset();
+    step(cycles);
+    release_reset();
+    if (wait_out) step(2);
+  }
+
+  // reset block and interconnect together
+  void reset_all(unsigned cycles = 4, bool wait_out = true) {
+    assert_reset();
+    mem_->reset();
+    step(cycles);
+    release_reset();
+    if (wait_out) step(2);
+  }
+
+  // rst_ni changes between edges, and asserts asynchronously
+  void assert_reset() {
+    rst_ni_ = false;
+    edges_high_ = 0;
+    top_->rst_ni = 0;
+    top_->eval();
+  }
+
+  void release_reset() {
+    rst_ni_ = true;
+    top_->rst_ni = 1;
+    top_->eval();
+  }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Top> top_;
+  std::unique_ptr<AxiMem<Top>> mem_;
+  std::vector<std::function<void()>> before_, after_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_;
+  bool expect_errors_ = false;
+  uint64_t design_errors_ = 0;
+  bool rst_ni_ = false;
+  unsigned edges_high_ = 0;
+
+  void drain_errors() {
+    for (auto& e : mem_->errors()) fail("%s", e.c_str());
+    mem_->clear_error_list();
+  }
+
+  void step_one() {
+    mem_->before_edge(rst_ni_);
+    for (auto& fn : before_) fn();
+
+    context_->timeInc(1);
+    top_->clk_i = 1;
+    top_->eval();
+    if (rst_ni_) edges_high_++;
+
+    mem_->after_edge();
+    for (auto& fn : after_) fn();
+
+    context_->timeInc(1);
+    top_->clk_i = 0;
+    top_->eval();
+    cycle_++;
+
+    if (!mem_->errors().empty()) drain_errors();
+    if (context_->gotError()) {
+      if (!expect_errors_) fatal("assertion or $error in the design at cycle %llu", (unsigned long long)cycle_);
+      design_errors_++;
+      context_->gotError(false);
+    }
+    if (cycle_ >= watchdog_) fatal("watchdog expired at cycle %llu", (unsigned long long)cycle_);
+  }
+};
+
+// main
+
+inline int run_tests(const char* suite, int argc, char** argv) {
+  Options& opts = options();
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+seed=", 0) == 0) {
+      opts.seed = strtoull(a.c_str() + 6, nullptr, 0);
+    } else if (a == "--seed" && i + 1 < argc) {
+      opts.seed = strtoull(argv[++i], nullptr, 0);
+    } else if (a.rfind("+test=", 0) == 0) {
+      opts.tests.push_back(a.substr(6));
+    } else if (a == "--test" && i + 1 < argc) {
+      opts.tests.push_back(argv[++i]);
+    } else if (a.rfind("+coverage_dir=", 0) == 0) {
+      opts.coverage_dir = a.substr(14);
+    } else if (a == "--list") {
+      opts.list = true;
+    } else if (a == "-v" || a == "--verbose") {
+      opts.verbose = true;
+    } else if (a.rfind("+verilator+rand+reset+", 0) == 0) {
+      opts.rand_reset = atoi(a.c_str() + 22);
+      opts.verilator_args.push_back(a);
+    } else if (a.rfind("+verilator+", 0) == 0) {
+      opts.verilator_args.push_back(a);
+    } else if (a[0] != '-' && a[0] != '+') {
+      opts.tests.push_back(a);
+    } else {
+      fprintf(stderr, "unknown option %s\n", a.c_str());
+      return 2;
+    }
+  }
+
+  if (opts.list) {
+    for (auto& t : registry()) printf("%s\n", t.name);
+    return 0;
+  }
+
+  unsigned passed = 0, failed = 0;
+  std::vector<TestEntry> selected;
+  for (auto& t : registry()) {
+    bool take = opts.tests.empty();
+    for (auto& n : opts.tests)
+      if (n == t.name || n == "all") take = true;
+    if (take) selected.push_back(t);
+  }
+  for (auto& n : opts.tests) {
+    bool known = n == "all";
+    for (auto& t : registry())
+      if (n == t.name) known = true;
+    if (!known) {
+      printf("[FAIL] %s: no such test\n", n.c_str());
+      failed++;
+    }
+  }
+
+  for (auto& t : selected) {
+    TestState& s = test_state();
+    s = TestState();
+    s.name = t.name;
+    s.verbose = opts.verbose;
+    uint64_t h = 1469598103934665603ULL;
+    for (const char* p = t.name; *p; p++) h = (h ^ uint8_t(*p)) * 1099511628211ULL;
+    s.seed = opts.seed * 0x9E3779B97F4A7C15ULL ^ h;
+    if (opts.verbose) fprintf(stderr, "[RUN ] %s seed %llu\n", t.name, (unsigned long long)opts.seed);
+    try {
+      t.fn();
+    } catch (TestAbort&) {
+    } catch (std::exception& e) {
+      fail("exception: %s", e.what());
+    }
+    if (s.checks == 0 && s.failures.empty()) fail("test made no checks");
+    if (s.failures.empty()) {
+      printf("[PASS] %s (%u checks)\n", t.name, s.checks);
+      passed++;
+    } else {
+      printf("[FAIL] %s (seed %llu)\n", t.name, (unsigned long long)opts.seed);
+      for (auto& f : s.failures) printf("    %s\n", f.c_str());
+      failed++;
+    }
+    fflush(stdout);
+  }
+
+  printf("%s: %u passed, %u failed\n", suite, passed, failed);
+  return failed ? 1 : 0;
+}
+
+}  // namespace pcp
+
+#endif

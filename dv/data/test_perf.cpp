@@ -1,0 +1,79 @@
+#include "data_env.h"
+
+using namespace pcp;
+
+namespace {
+
+constexpr double kClockHz = 333e6;
+
+// cycle at which each new record is seen, polled every few cycles
+struct Arrivals {
+  std::vector<uint64_t> decode;
+  std::vector<uint64_t> encode;
+};
+
+void wait_records(DataEnv& env, unsigned count, Arrivals& arrivals, uint64_t limit) {
+  const uint64_t end = env.tb.cycle() + limit;
+  unsigned got = 0;
+  while (got < count) {
+    if (env.tb.cycle() > end) fatal("%u of %u records after %llu cycles", got, count, (unsigned long long)limit);
+    const size_t before = env.records.size();
+    got += env.drain();
+    for (size_t i = before; i < env.records.size(); ++i)
+      (env.records[i].c.type == 0 ? arrivals.decode : arrivals.encode).push_back(env.tb.cycle());
+    if (got < count) env.tb.step(4);
+  }
+  env.check_cycles();
+}
+
+}  // namespace
+
+// back-to-back (32768, 29492) frames at L = 1
+PCP_TEST(perf_decode) {
+  DataEnv env(AxiMemConfig::fast());
+  env.power_on();
+  env.start(4, 4, 5);
+  const int frames = 8;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(15, 29492, 4.5);
+  const Descriptor d = code_desc(15, 29492, 1 << 15, 0);
+  for (int frame = 0; frame < frames; ++frame) decode_frame(env, frozen, d, 4.75, "perf frame", false);
+  const uint64_t bound = env.last_decode.bound;
+  env.doorbell(true);
+  Arrivals arrivals;
+  wait_records(env, frames, arrivals, 4000000);
+
+  double worst = 0;
+  for (const CplRecord& r : env.records) worst = std::max(worst, double(r.c.cycles) / double(bound));
+  const double span = double(arrivals.decode.back() - arrivals.decode.front());
+  const double bits_per_cycle = 29492.0 * (frames - 1) / span;
+  std::printf("perf: (32768, 29492) L=1 bound %llu cycles, worst decode cycles %.0f, ratio %.3f (target 1.1)\n",
+              (unsigned long long)bound, worst * bound, worst);
+  std::printf("perf: (32768, 29492) L=1 %.1f cycles per frame, %.3f Gbit/s at 333 MHz (target 1.0)\n",
+              span / (frames - 1), bits_per_cycle * kClockHz / 1e9);
+  check(worst <= 1.1, "decode cycles %.3f times the bound, target 1.1", worst);
+  check(bits_per_cycle * kClockHz >= 1e9, "information throughput %.3f Gbit/s, target 1.0",
+        bits_per_cycle * kClockHz / 1e9);
+}
+
+// back-to-back N = 32768 encode frames while the decoder loads
+PCP_TEST(perf_encode) {
+  DataEnv env(AxiMemConfig::fast());
+  env.power_on();
+  env.start(4, 4, 5);
+  const int frames = 8;
+  const std::vector<uint8_t> enc_frozen = frozen_bhattacharyya(15, 27568, 4.0);
+  const std::vector<uint8_t> dec_frozen = frozen_bhattacharyya(15, 29492, 4.5);
+  for (int frame = 0; frame < frames; ++frame) {
+    env.encode(enc_frozen, code_desc(15, 27568, 1 << 15, 24), random_bits(27568 - 24, env.rng), false, "perf encode");
+    if (frame % 2 == 0) decode_frame(env, dec_frozen, code_desc(15, 29492, 1 << 15, 0), 4.75, "perf decode load", false);
+  }
+  env.doorbell(true);
+  env.doorbell(false);
+  Arrivals arrivals;
+  wait_records(env, frames + frames / 2, arrivals, 4000000);
+  const double span = double(arrivals.encode.back() - arrivals.encode.front());
+  const double bits_per_cycle = 32768.0 * (frames - 1) / span;
+  std::printf("perf: encoder N=32768 %.1f cycles per frame, %.2f coded bits per cycle (target 32)\n",
+              span / (frames - 1), bits_per_cycle);
+  check(bits_per_cycle >= 32, "encoder %.2f coded bits per cycle, target 32", bits_per_cycle);
+}

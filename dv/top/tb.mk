@@ -1,0 +1,47 @@
+TOP_BUILD    := $(BUILD)/top
+TOP_SEED     ?= 1
+TOP_COVERAGE ?=
+VERILATOR    ?= verilator
+
+# the reduced builds run the tests whose outcome depends on the build
+TOP_REDUCED_TESTS := layout reset_values validation ring_basic decode_small encode_small scatter_lists \
+  abort_in_load stop_idle_reset_block
+
+TOP_TB_CPP  := $(wildcard dv/top/*.cpp) dv/model/pcp_model.cpp
+TOP_TB_DEPS := $(TOP_TB_CPP) $(wildcard dv/common/*.h dv/top/*.h) dv/model/pcp_model.h sw/pcp_regs.h \
+  dv/top/tb.mk $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
+top_cflags   = -std=c++17 -O1 $(DEFINES_$(1)) -I$(CURDIR)/dv/common -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model \
+  -I$(CURDIR)/sw
+top_flags    = --cc --exe --build -j 0 --assert -Wno-fatal -Wno-lint -Wno-style $(TOP_COVERAGE) \
+  --top-module pcp_top $(DEFINES_$(1)) -f rtl/pcp.f -CFLAGS "$(call top_cflags,$(1))" $(TOP_TB_CPP)
+
+$(TOP_BUILD)/%/Vpcp_top: $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_BUILD)/$*
+	$(VERILATOR) $(call top_flags,$*) --Mdir $(TOP_BUILD)/$*/vl -o ../Vpcp_top > $(TOP_BUILD)/$*/build.log 2>&1 || \
+	  { tail -n 40 $(TOP_BUILD)/$*/build.log; exit 1; }
+
+$(TOP_BUILD)/sim/Vpcp_top: $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_BUILD)/sim
+	$(SIM_VERILATE) $(call top_flags,default) --Mdir $(TOP_BUILD)/sim/obj -o ../Vpcp_top \
+	  > $(TOP_BUILD)/sim/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim/build.log; exit 1; }
+
+# every test on the default build, then the reduced builds; one closing line over all three
+test-top: $(TOP_BUILD)/default/Vpcp_top $(TOP_BUILD)/nolist/Vpcp_top $(TOP_BUILD)/nocombine/Vpcp_top
+	@passed=0; failed=0; \
+	for b in default nolist nocombine; do \
+	  tests=$$([ $$b = default ] || echo "$(TOP_REDUCED_TESTS)"); \
+	  echo "build $$b"; \
+	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $$tests \
+	    > $(TOP_BUILD)/$$b/run.log 2>&1 || true; \
+	  grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/$$b/run.log || true; \
+	  set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$$b/run.log || echo "top: 0 passed, 1 failed"); \
+	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
+	done; \
+	echo "top: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+test-top-sim: $(TOP_BUILD)/sim/Vpcp_top
+	$< +seed=$(TOP_SEED)
+
+TESTS += test-top
+.PHONY: test-top test-top-sim

@@ -1,0 +1,242 @@
+#include "top_env.h"
+
+using namespace pcp;
+
+namespace {
+
+// a mix of real jobs of two small codes and jobs that fail validation, left for the doorbells
+void mixed_jobs(Env& env, unsigned count, uint32_t tag) {
+  static const unsigned codes[][4] = {{7, 64, 128, 11}, {9, 256, 480, 16}, {10, 512, 1024, 16}};
+  for (unsigned i = 0; i < count; i++) {
+    bool decode = env.rng() % 2;
+    unsigned which = unsigned(env.rng() % 4);
+    if (which == 3) {
+      env.put_invalid(decode, tag + i);
+      continue;
+    }
+    const unsigned* c = codes[which];
+    Env::JobOpts o;
+    o.doorbell = false;
+    o.in_sg = env.rng() % 4 == 0;
+    o.out_sg = env.rng() % 4 == 0;
+    env.put_job(decode, make_code(c[0], c[1], c[2], c[3], uint16_t(10 + which)), tag + i, o);
+  }
+}
+
+}  // namespace
+
+// enable, W1C and the level of irq_o
+PCP_TEST(irq_enable_w1c) {
+  Env env;
+  env.power_on();
+  env.start(3, 3, 4);
+  env.put_invalid(true, 0x1);
+  env.doorbell(true);
+  env.collect(1);
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), PCP_IRQ_CPL, "IRQ_STATUS after one record");
+  env.tb.step(4);
+  check(!env.top()->irq_o, "irq_o high with IRQ_ENABLE clear");
+
+  env.wr(PCP_IRQ_ENABLE, PCP_IRQ_DEC_RING_ERR | PCP_IRQ_ENC_RING_ERR | PCP_IRQ_CPL_RING_ERR);
+  env.tb.step(4);
+  check(!env.top()->irq_o, "irq_o high with only other causes enabled");
+  env.wr(PCP_IRQ_ENABLE, PCP_IRQ_CPL);
+  env.tb.step(4);
+  check(env.top()->irq_o, "irq_o low with CPL set and enabled");
+  env.wr(PCP_IRQ_ENABLE, 0);
+  env.tb.step(4);
+  check(!env.top()->irq_o, "irq_o high after IRQ_ENABLE cleared");
+  env.wr(PCP_IRQ_ENABLE, 0xF);
+
+  // writes of zero, or of ones to clear bits, leave the cause alone
+  env.wr(PCP_IRQ_STATUS, 0);
+  env.wr(PCP_IRQ_STATUS, 0xFFFFFFFE);
+  env.tb.step(2000);
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), PCP_IRQ_CPL, "IRQ_STATUS after writes that clear nothing");
+  check(env.top()->irq_o, "irq_o dropped without a clear");
+
+  env.wr(PCP_IRQ_STATUS, PCP_IRQ_CPL, 0x1);
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), 0, "IRQ_STATUS after W1C");
+  env.tb.step(4);
+  check(!env.top()->irq_o, "irq_o high after W1C");
+
+  // a write with the strobe of another byte does not clear
+  env.put_invalid(false, 0x2);
+  env.doorbell(false);
+  env.collect(1);
+  env.wr(PCP_IRQ_STATUS, 0xFFFFFFFF, 0xE);
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), PCP_IRQ_CPL, "IRQ_STATUS after a W1C without the strobe of byte 0");
+  env.wr(PCP_IRQ_STATUS, 0xFFFFFFFF);
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), 0, "IRQ_STATUS after W1C of every bit");
+}
+
+// a W1C of CPL in the cycle in which CPL is set leaves it set
+PCP_TEST(irq_set_vs_clear) {
+  for (unsigned delay = 0; delay < 14; delay++) {
+    test_state().context = "record response released " + std::to_string(delay) + " cycles into the W1C";
+    Env env(AxiMemConfig::fast());
+    env.power_on();
+    env.start(3, 3, 4);
+    env.wr(PCP_IRQ_ENABLE, PCP_IRQ_CPL);
+    env.mem.hold_writes(1u << 0);
+    env.put_invalid(true, 0x40 + delay);
+    env.doorbell(true);
+    env.tb.wait_until([&] { return env.mem.wr_outstanding(0) > 0; }, 5000, "record write");
+    env.tb.step(20);
+
+    bool b_taken = false, irq_after = false;
+    env.tb.on_before_edge([&] {
+      if (b_taken && env.top()->irq_o) irq_after = true;
+      if (env.mem.wr_outstanding(0) == 0) b_taken = true;
+    });
+    env.axil.random_delays = false;
+    env.axil.start_write(PCP_IRQ_STATUS, PCP_IRQ_CPL);
+    env.tb.step(delay);
+    env.mem.hold_writes(0);
+    env.tb.wait_until([&] { return env.axil.write_done(); }, 100, "IRQ_STATUS write");
+    env.tb.step(40);
+    env.axil.random_delays = true;
+    uint32_t status = env.rd(PCP_IRQ_STATUS);
+    check(b_taken, "record write response not taken");
+    check(irq_after, "release %u cycles into the W1C: the CPL cause set by the record never reached irq_o, so the"
+          " clear won (IRQ_STATUS now 0x%x)", delay, status);
+    env.collect(1);
+  }
+}
+
+// STOP, IDLE, then a reset of the block alone; the rings come back disabled at index zero
+PCP_TEST(stop_idle_reset_block) {
+  Env env;
+  env.power_on();
+  env.start(3, 3, 4);
+  for (unsigned round = 0; round < 3; round++) {
+    mixed_jobs(env, 6, 0x3000 + 16 * round);
+    env.doorbell(true);
+    env.doorbell(false);
+    env.tb.step(env.rng() % 200);
+    env.wr(PCP_CTRL, 7 | PCP_CTRL_STOP);
+    env.wait_idle();
+    env.drain();
+    uint16_t dcons = uint16_t(env.rd(PCP_DEC_RING + PCP_RING_CONS));
+    uint16_t econs = uint16_t(env.rd(PCP_ENC_RING + PCP_RING_CONS));
+    env.tb.step(1000);
+    PCP_CHECK_EQ(env.rd(PCP_DEC_RING + PCP_RING_CONS), dcons, "DEC_CONS moved while stopped");
+    PCP_CHECK_EQ(env.rd(PCP_ENC_RING + PCP_RING_CONS), econs, "ENC_CONS moved while stopped");
+    check(env.mem.idle(), "bursts outstanding with IDLE set");
+
+    // clearing STOP resumes
+    env.wr(PCP_CTRL, 7);
+    env.collect(unsigned(env.dec_expect.size() + env.enc_expect.size()));
+    env.wr(PCP_CTRL, 7 | PCP_CTRL_STOP);
+    env.wait_idle();
+
+    env.tb.reset_block();
+    check(!env.top()->irq_o, "irq_o after reset");
+    PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_DEC_RING + PCP_RING_CONS), 0, "DEC_CONS after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_ENC_RING + PCP_RING_CONS), 0, "ENC_CONS after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_CPL_RING + PCP_RING_PROD), 0, "CPL_PROD after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after a reset of the block alone");
+    env.mem.clear_log();
+    env.start(3, 3, 4);
+  }
+  mixed_jobs(env, 6, 0x3F00);
+  env.doorbell(true);
+  env.doorbell(false);
+  env.collect(6);
+}
+
+// reset of block and memory together at a random point of the traffic
+PCP_TEST(reset_all_mid_traffic) {
+  Env env(AxiMemConfig::stress(), 2000000);
+  env.power_on();
+  for (unsigned round = 0; round < 12; round++) {
+    env.start(3 + round % 2, 3, 3 + round % 2);
+    env.wr(PCP_IRQ_ENABLE, 0xF);
+    unsigned jobs = 4 + unsigned(env.rng() % 4);
+    mixed_jobs(env, jobs, 0x5000 + 32 * round);
+    env.doorbell(true);
+    env.doorbell(false);
+    env.tb.step(unsigned(env.rng() % 1500));
+
+    env.tb.assert_reset();
+    env.mem.reset();
+    env.tb.step(1 + unsigned(env.rng() % 3));
+    env.tb.release_reset();
+    env.tb.step(2);
+    env.mem.clear_log();
+    env.dec_expect.clear();
+    env.enc_expect.clear();
+
+    check(!env.top()->irq_o, "irq_o after reset in mid-traffic");
+    PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after reset in mid-traffic");
+    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), 0, "IRQ_STATUS after reset in mid-traffic");
+    env.tb.step(500);
+    check(env.mem.log().empty(), "round %u: %zu bursts after reset with the rings disabled", round,
+          env.mem.log().size());
+  }
+
+  // traffic still runs correctly afterwards
+  env.start(3, 3, 4);
+  mixed_jobs(env, 8, 0x5F00);
+  env.doorbell(true);
+  env.doorbell(false);
+  env.collect(8);
+  env.wait_idle();
+}
+
+// the same traffic from a random initial state of every flop and memory
+PCP_TEST(random_init) {
+  int saved = options().rand_reset;
+  options().rand_reset = 2;
+  {
+    Env env;
+    options().rand_reset = saved;
+    env.tb.step(3);
+    env.power_on();
+    PCP_CHECK_EQ(env.rd(PCP_ID), 0x50435031, "ID");
+    PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS from a random initial state");
+    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), 0, "IRQ_STATUS from a random initial state");
+    for (uint32_t ring : {PCP_DEC_RING, PCP_ENC_RING, PCP_CPL_RING})
+      for (uint32_t reg : {PCP_RING_BASE_LO, PCP_RING_BASE_HI, PCP_RING_SIZE_LOG2, PCP_RING_PROD, PCP_RING_CONS})
+        PCP_CHECK_EQ(env.rd(ring + reg), 0, "ring register from a random initial state");
+    env.start(3, 3, 4);
+    mixed_jobs(env, 8, 0x2200);
+    env.doorbell(true);
+    env.doorbell(false);
+    env.collect(8);
+    env.wait_idle();
+  }
+  options().rand_reset = saved;
+}
+
+// responses whose ID matches no outstanding burst are taken and dropped
+PCP_TEST(drop_unknown_id) {
+  Env env(AxiMemConfig::stress());
+  env.power_on();
+  env.start(3, 3, 4);
+  // the specification has the block drop these and an assertion report each one
+  env.tb.expect_design_errors(true);
+  env.mem.inject_read_response(6, 2);
+  env.mem.inject_read_response(15, 1, RESP_SLVERR);
+  env.mem.inject_write_response(9);
+  env.tb.step(100);
+  check(env.mem.fake_taken() == 4, "%llu of 4 stray beats and responses taken with nothing outstanding",
+        (unsigned long long)env.mem.fake_taken());
+  for (unsigned i = 0; i < 8; i++) env.put_invalid(i % 2, 0x4400 + i);
+  env.doorbell(true);
+  env.doorbell(false);
+  env.tb.step(20);
+  env.mem.inject_read_response(3, 3);
+  env.mem.inject_read_response(6, 1, RESP_DECERR);
+  env.mem.inject_write_response(1, RESP_SLVERR);
+  env.mem.inject_write_response(12);
+  env.collect(8);
+  env.wait_idle();
+  check(env.mem.fake_taken() == 10, "%llu of 10 stray beats and responses taken",
+        (unsigned long long)env.mem.fake_taken());
+  PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after stray responses");
+  check(env.tb.design_errors() >= 2, "%llu assertion reports for stray responses on both channels",
+        (unsigned long long)env.tb.design_errors());
+  PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & ~PCP_IRQ_CPL, 0, "error causes after stray responses");
+}
