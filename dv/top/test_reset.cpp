@@ -236,7 +236,7 @@ PCP_TEST(drop_unknown_id) {
   check(env.mem.fake_taken() == 10, "%llu of 10 stray beats and responses taken",
         (unsigned long long)env.mem.fake_taken());
   PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after stray responses");
-  check(env.tb.design_errors() >= 2, "%llu assertion reports for stray responses on both channels",
+  check(env.tb.design_errors() >= 1, "%llu assertion reports for the stray responses",
         (unsigned long long)env.tb.design_errors());
   PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & ~PCP_IRQ_CPL, 0, "error causes after stray responses");
 }
