@@ -15,6 +15,7 @@ ENC_CONFIGS := 64_15 16_12
 # $(1) is the compiler, $(2) the configuration LANES_NLOG2
 enc_geometry = -DPCP_LANES=$(word 1,$(subst _, ,$(1))) -DPCP_N_MAX_LOG2=$(word 2,$(subst _, ,$(1)))
 define enc_build
+	@mkdir -p $(dir $@)
 	$(1) $(ENC_VFLAGS) $(call enc_geometry,$(2)) --top-module pcp_enc $(ENC_RTL) dv/enc/enc_tb.cpp \
 	  $(CURDIR)/dv/model/pcp_model.cpp -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $(call enc_geometry,$(2))" \
 	  --Mdir $(dir $@) -o Venc >/dev/null
@@ -27,6 +28,7 @@ $(ENC_BUILD)/sim_enc_%/Venc: $(ENC_DEPS) dv/enc/enc_tb.cpp
 	$(call enc_build,$(SIM_VERILATE),$*)
 
 $(ENC_BUILD)/crc_%/Vcrc: rtl/pcp_pkg.sv rtl/common/pcp_crc_par.sv rtl/pcp_assert.svh dv/enc/crc_tb.cpp
+	@mkdir -p $(dir $@)
 	$(VERILATOR) $(ENC_VFLAGS) -DPCP_LANES=$* --top-module pcp_crc_par rtl/pcp_pkg.sv rtl/common/pcp_crc_par.sv \
 	  dv/enc/crc_tb.cpp -CFLAGS "-std=c++17 -O1 -DWIDTH=$*" --Mdir $(ENC_BUILD)/crc_$* -o Vcrc >/dev/null
 
