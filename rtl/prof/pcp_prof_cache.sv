@@ -238,6 +238,7 @@ module pcp_prof_cache
 
   `PCP_ASSERT_ONEHOT0(hit_onehot_a, hit_vec, clk_i, rst_ni)
   `PCP_ASSERT(key_unique_a, key_unique, clk_i, rst_ni)
+  `PCP_ASSERT(pin_take_apart_a, !(pin_i && take_i), clk_i, rst_ni)
   `PCP_ASSERT(take_unpinned_a, !take_i || (victim_valid_o && pins_q[victim_o] == '0), clk_i, rst_ni)
   `PCP_ASSERT(commit_hits_nothing_a, !commit_i || !hit_o, clk_i, rst_ni)
   `PCP_ASSERT(commit_pinned_a, !commit_i || ((commit_slots_i & ~unpinned) == commit_slots_i),

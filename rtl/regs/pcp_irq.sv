@@ -1,8 +1,5 @@
 `include "pcp_assert.svh"
 
-// the assertions' disable iff is reported as a synchronous use of the reset
-/* verilator lint_off SYNCASYNCNET */
-
 module pcp_irq
   import pcp_pkg::*;
 (

@@ -1,8 +1,5 @@
 `include "pcp_assert.svh"
 
-// the assertions' disable iff is reported as a synchronous use of the reset
-/* verilator lint_off SYNCASYNCNET */
-
 module pcp_queue_track
   import pcp_pkg::*;
 #(
@@ -98,7 +95,8 @@ module pcp_queue_track
   // assertions
   `PCP_ASSERT(count_range_a, count_q <= CNT_W'(JOB_SLOTS), clk_i, rst_ni)
   `PCP_ASSERT(alloc_room_a, alloc_i |-> count_q < CNT_W'(JOB_SLOTS) || free_i, clk_i, rst_ni)
-  `PCP_ASSERT(alloc_free_slot_a, alloc_i |-> !valid_q[alloc_ptr_q], clk_i, rst_ni)
+  `PCP_ASSERT(alloc_free_slot_a, alloc_i |-> !valid_q[alloc_ptr_q] || (free_i && head_ptr_q == alloc_ptr_q),
+              clk_i, rst_ni)
   `PCP_ASSERT(free_in_flight_a, free_i |-> valid_q[head_ptr_q] && closed_q[head_ptr_q],
               clk_i, rst_ni)
   `PCP_ASSERT(close_in_flight_a, close_i |-> valid_q[head_ptr_q], clk_i, rst_ni)

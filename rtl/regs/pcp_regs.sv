@@ -1,9 +1,5 @@
 `include "pcp_assert.svh"
 
-// rst_ni also gates the ready outputs and disables the assertions, which verilator
-// reports as a synchronous use of an asynchronous reset
-/* verilator lint_off SYNCASYNCNET */
-
 module pcp_regs
   import pcp_pkg::*;
 (
