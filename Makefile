@@ -21,19 +21,20 @@ TESTS :=
 
 include tools/sim.mk tools/synth.mk
 include $(wildcard dv/*/tb.mk)
+include formal/formal.mk
 
 .PHONY: ci check-tools lint test elab mutants clean FORCE
 
 ci:
 	@status=0; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab formal formal-sim mutants; do \
 	  $(MAKE) --no-print-directory -k $$target || status=1; \
 	done; \
 	exit $$status
 
 check-tools:
 	@missing=0; \
-	for tool in verilator slang $(SIM_TOOLS) $(SYNTH_TOOLS); do \
+	for tool in verilator slang sby yosys yosys-abc yices-smt2 $(SIM_TOOLS) $(SYNTH_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; missing=1; }; \
 	done; \
 	exit $$missing
