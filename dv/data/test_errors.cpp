@@ -128,3 +128,28 @@ PCP_TEST(long_write_back) {
   env.doorbell(true);
   env.finish(6000000);
 }
+
+// a shortened job whose right spine ends in a length-2 leaf, with short jobs right behind it:
+// selection of the long job still reads every partial-sum stage while the next job decodes
+PCP_TEST(select_interlock) {
+  DataEnv env;
+  env.power_on();
+  env.start(4, 4, 5);
+  std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 700, 2.0);
+  frozen[1022] = 0;
+  frozen[1023] = 1;
+  int k = 0;
+  for (uint8_t bit : frozen) k += bit ? 0 : 1;
+  check(compile_profile(frozen).back() == REC_LEAF_IF, "the long job's last leaf is not the length-2 leaf");
+  const std::vector<uint8_t> short_frozen = frozen_bhattacharyya(5, 16, 2.0);
+  for (int round = 0; round < 4; ++round) {
+    const Descriptor d = code_desc(10, k, 1023, 11, PCP_FLAG_OUT_CODEWORD);
+    decode_frame(env, frozen, d, 3.0, name("long shortened job", d), false);
+    for (int frame = 0; frame < 3; ++frame) {
+      const Descriptor s = code_desc(5, 16, 32, 0, round & 1 ? PCP_FLAG_OUT_CODEWORD : 0);
+      decode_frame(env, short_frozen, s, frame == 0 ? 1.0 : -1, name("short job behind it", s), false);
+    }
+    env.doorbell(true);
+    env.finish(kLimit);
+  }
+}
