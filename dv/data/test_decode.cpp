@@ -427,3 +427,31 @@ PCP_TEST(random_jobs) {
   }
   env.finish(kLimit);
 }
+
+// two sibling leaves under a left child: the g step of the parent needs a word of each leaf
+// from the same stage in one cycle
+PCP_TEST(sibling_leaves) {
+  DataEnv env;
+  env.power_on();
+  env.start(4, 4, 5);
+  for (int leaf_log2 : {7, 8, 9}) {
+    const int leaf = 1 << leaf_log2;
+    const int n = leaf_log2 + 3;
+    std::vector<uint8_t> frozen(size_t(1) << n, 0);
+    for (int i = 0; i < leaf - 1; ++i) frozen[i] = 1;
+    frozen[2 * leaf] = 1;
+    for (int i = 4 * leaf; i < 5 * leaf - 1; ++i) frozen[i] = 1;
+    int k = 0;
+    for (uint8_t bit : frozen) k += bit ? 0 : 1;
+    const std::vector<uint8_t> records = compile_profile(frozen);
+    bool pair = false;
+    for (size_t i = 0; i + 1 < records.size(); ++i) pair = pair || (records[i] == REC_REP && records[i + 1] == REC_RATE1);
+    check(pair, "leaf %d: no REP leaf beside a rate-1 leaf in the schedule", leaf);
+    for (int frame = 0; frame < 4; ++frame) {
+      const Descriptor d = code_desc(n, k, 1 << n, 16, frame & 1 ? PCP_FLAG_OUT_CODEWORD : 0);
+      decode_frame(env, frozen, d, frame == 0 ? -1 : 2.5, name("sibling leaves", d), false);
+    }
+    env.doorbell(true);
+    env.finish(kLimit);
+  }
+}

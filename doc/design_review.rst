@@ -1,0 +1,108 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan, and a second reading of the plan followed.
+Each finding below was worked as a concrete case and fixed in the plan or the
+design. The last column names the test or run that covers the case, with the
+make target that runs it. A finding whose cover has not run yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - (32768, 29492) at L = 1: selection reads 32,768 bits at 64 per cycle inside the counted decode cycles, which the bound does not charge, so the 10 % margin is lost.
+     - high
+     - Decode cycles end at the last node step. Selection is counted apart and overlaps the next job's decode behind an interlock on the partial sums.
+     - ``perf_decode`` (``make perf``): back-to-back (32768, 29492) frames, decode cycles against the bound, end-to-end throughput. ``test-core`` checks the decode cycles of every lone job against the bound exactly.
+   * - DR-2
+     - Dependent f steps on single-port alpha banks: the tail writes of one step collide with the head reads of the next, about 3 cycles per step and 1,000 per frame.
+     - high
+     - 1R1W alpha and beta banks, a write-to-read bypass and a per-path scoreboard of written words.
+     - ``test-core``: dependent f and g chains of every length from 2 to N/2 at L = 1, checked against the model, and the cycle ratio in ``perf_decode``. The L = 8 chains and the (2048, 1723) L = 4 ratio wait for list decoding.
+   * - DR-3
+     - A right child whose own right child is internal has no step to fuse its combine into, and the root spine alone costs hundreds of uncharged cycles.
+     - high
+     - Beta is banked by stage. A consumer reads one word per stage along the right spine and XORs them, and the g step stores the consumed left-child beta once.
+     - ``right_spines``, ``k_max_32768`` and ``random_masks`` in ``test-data``, and the spine and random-mask jobs of ``test-core``.
+   * - DR-4
+     - PROFILE_FLUSH while job A (ID 3, mask M1) decodes, then job B (ID 3, mask M2): B hits M1's entry and completes OK with wrong data.
+     - high
+     - The flush clears every tag at once. A pinned slot stays readable by its job and returns to the pool at retire.
+     - ``flush_while_pinned`` (``test-data``), ``profile_hit_and_flush`` (``test-top``) and the flush tests of ``test-prof``.
+   * - DR-5
+     - A four-slot job fails during its load and never reaches selection, so its slots stay pinned and the next job waits forever. Two failed jobs keep both channel buffers.
+     - high
+     - Every job passes one retire step. A tag becomes valid only after its last record and mask word.
+     - ``four_slot_job_errors`` (``test-top``), ``stage_errors`` (``test-data``), and the ``prof_cache`` proof of ``make formal``.
+   * - DR-6
+     - A combining job fails halfway (short scatter list, SLVERR or abort) after a streaming read-add-write has updated half of the buffer, so a resubmission adds the transmission twice.
+     - high
+     - Write-back only after every read returned OKAY, from the sums in the channel buffer. Abort waits for the write-back, and a write error flags the buffer undefined.
+     - Not built: soft combining is not in this release, and COMBINE completes UNSUPPORTED.
+   * - DR-7
+     - Job 10 combines into buffer B with delayed write responses, job 11 does not combine, and job 12 reads B behind job 11 only, so it reads stale sums.
+     - medium
+     - The DMA holds combining reads while any combining write-back is pending.
+     - ``comb_order`` (``test-dma``) for the hold of combining reads in the DMA. The top-level case waits for soft combining.
+   * - DR-8
+     - The block alone is reset while a result burst is half written and reads are outstanding, and stale beats and responses are taken for new bursts.
+     - high
+     - STOP and IDLE. The block alone is reset only while IDLE, otherwise with the interconnect. A response with no matching burst is dropped and asserted on.
+     - ``stop_idle_reset_block``, ``reset_all_mid_traffic``, ``first_access_after_reset`` and ``drop_unknown_id`` (``test-top``), ``reset_mid_traffic``, ``unknown_read_id`` and ``unknown_write_id`` (``test-dma``).
+   * - DR-9
+     - Job n's long result is still being written behind encoder traffic when short job n + 1 reaches selection and overwrites the single result buffer.
+     - medium
+     - Selection waits until the previous write-back has handed its last beat to the DMA.
+     - ``long_write_back`` (``test-data``).
+   * - DR-10
+     - The encoder needs each mask word twice, 511 words apart, and reading it twice fills the read channel together with the decoder's load.
+     - medium
+     - A 511-word mask delay line beside pass 1.
+     - ``perf_encode`` (``make perf``) with decodes loading beside the encoder, and the throughput runs of ``test-enc``.
+   * - DR-11
+     - The bound charges N_v/64 per step without saying which node's length, and the two readings differ by half for (32768, 29492).
+     - medium
+     - The bound charges ceil(N_v/LANES) for the node the step enters, as the decoder specification states.
+     - The bound examples of ``test-model`` on small hand-worked trees, and the ratio in ``perf_decode``.
+   * - DR-12
+     - The scatter-list walker prefetches the entry after the last one, whose address is unmapped, and fails a valid job.
+     - low
+     - The walker never reads past an entry with the last flag.
+     - ``sg_last_at_region_end`` (``test-dma``) and ``scatter_last_entry`` (``test-top``).
+   * - DR-13
+     - Two successive combining jobs on one buffer: the first has issued none of its write-backs yet, so a count of outstanding bursts is zero and the second reads the old sums.
+     - high
+     - Combining reads wait for every earlier combining job's last write response or its end without a write-back, counted per transfer, not per burst.
+     - ``comb_order`` (``test-dma``) for the hold while a write-back transfer is requested and not done. The per-job rule in the front end waits for soft combining.
+   * - DR-14
+     - An adaptive job fails its CRC after the next job has started in the core, and the retry has neither a core nor a place to save the other job's state.
+     - high
+     - While a job can still retry, the next job is kept out of the core until its CRC passes or its retry ends.
+     - Not built: adaptive decoding is not in this release. The rule is in the decoder specification.
+   * - DR-15
+     - Job n (N = 1,024, E = 1,023) ends in a length-2 leaf on its right spine, and job n + 1 (N = 32) writes its first leaf while selection of job n still reads the low stages.
+     - high
+     - Every partial-sum write of job n + 1, registers included, waits for the selector's release of job n.
+     - ``select_interlock`` (``test-data``), and the back-to-back jobs of ``test-core`` with the release held back.
+   * - DR-16
+     - A compile in progress when PROFILE_FLUSH is written sets its tag afterwards, so a later job with the same ID and a new mask hits the old profile.
+     - high
+     - A flush marks a compile in progress as private to its job, and its tag never becomes valid.
+     - The flush-during-compile tests of ``test-prof`` and the ``prof_cache`` proof of ``make formal``.
+   * - DR-17
+     - An abort bit names no job, so a write that races the engine's progress can end the next job instead of the intended one.
+     - medium
+     - The abort register carries the job's ring index. Only that job is ended, and not once its write-back has begun.
+     - ``abort_race_writeback``, ``abort_queued_job``, ``abort_unknown_index`` and ``abort_in_load`` (``test-top``), the abort sweep of ``test-enc``, and the ``queue_track`` proof of ``make formal``.
+   * - DR-18
+     - Two sibling leaves of 128 under a 256 left child: the g step needs L[i] XOR R[i] from one stage bank in one cycle.
+     - medium
+     - Each stage keeps the left-child beta and the right-leaf beta apart, readable in the same cycle.
+     - ``sibling_leaves`` (``test-data``) with sibling leaves of 128, 256 and 512 under a left child, and the random-mask jobs of ``test-core``.
