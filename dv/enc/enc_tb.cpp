@@ -661,6 +661,11 @@ class Bench {
     uint64_t start = cycle_;
     while (!pending_.empty() || !inflight_.empty()) {
       step();
+      if (Verilated::threadContextp()->gotError()) {
+        Verilated::threadContextp()->gotError(false);
+        fail("assertion or $error in the design");
+        return false;
+      }
       if (cycle_ - start > limit) {
         fail("watchdog: " + std::to_string(pending_.size()) + " jobs not taken, " +
              std::to_string(inflight_.size()) + " not completed");
@@ -1068,6 +1073,8 @@ double measure_rate(Result& r, uint64_t seed, int n_log2, const Knobs& knobs, co
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  // a design assertion fails the test in hand and the run goes on to its closing line
+  Verilated::threadContextp()->fatalOnError(false);
   uint64_t seed = 1;
   for (int i = 1; i < argc; i++)
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);

@@ -40,8 +40,16 @@ test-top: $(TOP_BUILD)/default/Vpcp_top $(TOP_BUILD)/nolist/Vpcp_top $(TOP_BUILD
 	echo "top: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-test-top-sim: $(TOP_BUILD)/sim/Vpcp_top
-	$< +seed=$(TOP_SEED)
+# the same harness under the simulator, on the tests that touch every unit
+TOP_SIM_TESTS := reset_values access_types first_access_after_reset ring_basic validation decode_small \
+  encode_small scatter_lists abort_in_load four_slot_job_errors stop_idle_reset_block random_init
 
-TESTS += test-top
+test-top-sim: $(TOP_BUILD)/sim/Vpcp_top
+	@$< +seed=$(TOP_SEED) $(TOP_SIM_TESTS) > $(TOP_BUILD)/sim/run.log 2>&1 || true
+	@grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/sim/run.log || true
+	@set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/sim/run.log || echo "top: 0 passed, 1 failed"); \
+	echo "top-sim: $$2 passed, $$4 failed"; \
+	[ $$4 -eq 0 ]
+
+TESTS += test-top test-top-sim
 .PHONY: test-top test-top-sim
