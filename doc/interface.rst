@@ -289,7 +289,9 @@ fetch several consecutive descriptors. If it fails, the descriptors delivered
 in full before the error are accepted, and the consumer index stops on the
 first one that was not. The encode ring
 works the same way with ENC_EN and ENC_HALT. The block prefetches up to two
-descriptors per ring ahead of the job being started.
+descriptors per ring ahead of the job being started. The two rings share one
+descriptor reader. When both have descriptors to fetch, the reads alternate
+between them, starting with the decode ring after reset.
 
 If a descriptor read ends with any response other than OKAY, the ring halts:
 the HALT bit of that ring is set, its error cause is raised, the consumer

@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "Vpcp_dma.h"
+#include "port_bits.h"
 #include "tb.h"
 
 #ifndef PCP_COMBINE_EN
@@ -32,28 +33,6 @@ constexpr bool kCombine = PCP_COMBINE_EN != 0;
 constexpr unsigned kReqBits = 97;      // addr, len, sg
 constexpr unsigned kRdBeatBits = 142;  // data, bytes, last, status
 constexpr unsigned kWrBeatBits = 129;  // data, last
-
-template <class W>
-inline void put_bits(W& w, unsigned lsb, unsigned width, uint64_t v) {
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    uint32_t m = 1u << (b & 31);
-    if (v >> i & 1)
-      w[b >> 5] |= m;
-    else
-      w[b >> 5] &= ~m;
-  }
-}
-
-template <class W>
-inline uint64_t get_bits(const W& w, unsigned lsb, unsigned width) {
-  uint64_t v = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    v |= uint64_t(w[b >> 5] >> (b & 31) & 1) << i;
-  }
-  return v;
-}
 
 inline const char* status_name(unsigned s) {
   switch (s) {

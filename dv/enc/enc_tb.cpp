@@ -12,6 +12,7 @@
 
 #include "Vpcp_enc.h"
 #include "pcp_model.h"
+#include "port_bits.h"
 #include "verilated.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -26,6 +27,9 @@
 
 namespace {
 
+using pcp::get_bits;
+using pcp::put_bits;
+
 constexpr int kLanes = PCP_LANES;
 constexpr int kNMaxLog2 = PCP_N_MAX_LOG2;
 constexpr int kSlots = 8;
@@ -36,28 +40,6 @@ constexpr unsigned kTokenBits = kJobBits + 8;
 constexpr unsigned kDoneCyclesLsb = 0;
 constexpr unsigned kDoneStatusLsb = 32;
 constexpr unsigned kDoneJobLsb = 40;
-
-template <class W>
-void put_bits(W& w, unsigned lsb, unsigned width, uint64_t v) {
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    uint32_t m = 1u << (b & 31);
-    if ((v >> i) & 1)
-      w[b >> 5] |= m;
-    else
-      w[b >> 5] &= ~m;
-  }
-}
-
-template <class W>
-uint64_t get_bits(const W& w, unsigned lsb, unsigned width) {
-  uint64_t v = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    if ((w[b >> 5] >> (b & 31)) & 1) v |= uint64_t(1) << i;
-  }
-  return v;
-}
 
 // job_t fields from the lsb up, with their widths
 struct JobFields {

@@ -1,11 +1,12 @@
 ENC_BUILD := build/enc
 ENC_SEED ?= 1
+ENC_COVERAGE ?=
 VERILATOR ?= verilator
 
 ENC_RTL := rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/common/pcp_crc_par.sv \
   $(shell cat rtl/enc/enc.f)
 ENC_DEPS := $(ENC_RTL) rtl/pcp_assert.svh rtl/enc/enc.f dv/enc/tb.mk dv/model/pcp_model.cpp dv/model/pcp_model.h
-ENC_VFLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
+ENC_VFLAGS := --cc --exe --build -j 0 --assert $(ENC_COVERAGE) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
 # state that reset does not clear starts random
 ENC_RUN_FLAGS = +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
 
@@ -17,7 +18,7 @@ enc_geometry = -DPCP_LANES=$(word 1,$(subst _, ,$(1))) -DPCP_N_MAX_LOG2=$(word 2
 define enc_build
 	@mkdir -p $(dir $@)
 	$(1) $(ENC_VFLAGS) $(call enc_geometry,$(2)) --top-module pcp_enc $(ENC_RTL) dv/enc/enc_tb.cpp \
-	  $(CURDIR)/dv/model/pcp_model.cpp -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model $(call enc_geometry,$(2))" \
+	  $(CURDIR)/dv/model/pcp_model.cpp -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common $(call enc_geometry,$(2))" \
 	  --Mdir $(dir $@) -o Venc >/dev/null
 endef
 

@@ -10,6 +10,7 @@
 
 #include "Vpcp_prof.h"
 #include "pcp_model.h"
+#include "port_bits.h"
 #include "tb.h"
 
 #ifndef PCP_LANES
@@ -27,29 +28,6 @@ constexpr int kSlots = 4;
 constexpr int kSlotRecords = 8192;
 constexpr int kSlotWords = kSlotRecords / 16;
 constexpr int kMaskWords = (1 << kNMaxLog2) / kLanes;
-
-// bit access in Verilated ports of any width
-template <class W>
-inline void put_bits(W& w, unsigned lsb, unsigned width, uint64_t v) {
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    uint32_t m = 1u << (b & 31);
-    if (v >> i & 1)
-      w[b >> 5] |= m;
-    else
-      w[b >> 5] &= ~m;
-  }
-}
-
-template <class W>
-inline uint64_t get_bits(const W& w, unsigned lsb, unsigned width) {
-  uint64_t v = 0;
-  for (unsigned i = 0; i < width; i++) {
-    unsigned b = lsb + i;
-    v |= uint64_t(w[b >> 5] >> (b & 31) & 1) << i;
-  }
-  return v;
-}
 
 // dec_token_t, most significant field first
 enum Field {

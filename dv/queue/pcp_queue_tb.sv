@@ -133,6 +133,7 @@ module pcp_queue_tb;
   job_id_t              enc_wb_id;
 
   logic                 rd_req_valid;
+  addr_t                req_addr_log [$];
   logic                 rd_req_ready;
   dma_req_t             rd_req;
   logic                 rd_cancel;
@@ -465,6 +466,7 @@ module pcp_queue_tb;
       req = rd_req;
       desc_busy = 1;
       rd_requests++;
+      req_addr_log.push_back(req.addr);
       if (req.len == 32'(2 * DESC_BYTES)) rd_two_desc++;
       if (req.sg || req.addr[5:0] != 0 || !(req.len == 64 || req.len == 128)) begin
         fail($sformatf("descriptor request addr %0h len %0d sg %0d", req.addr, req.len, req.sg));
@@ -1645,6 +1647,35 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  task automatic test_first_fetch_order();
+    desc_t d;
+    scenario_begin("both rings eligible in one cycle after reset: decode first, then encode");
+    do_reset();
+    reg_write(R_CTRL, 32'h0);
+    set_ring(DEC, 2, 64'h0000_0001_0000_0400);
+    set_ring(ENC, 2, 64'h0000_0001_0000_0800);
+    set_ring(2, 3, 64'h0000_0001_0000_0C00);
+    for (int ring = DEC; ring <= ENC; ring++) begin
+      d = random_desc(ring, 0);
+      for (int b = 0; b < DESC_BYTES; b++) mem[ring_slot_addr(ring, '0, DESC_BYTES) + addr_t'(b)] = d[8*b+:8];
+      exp_jobs[ring].push_back('{desc: d, index: '0, status: spec_status(d, ring)});
+      sw_prod[ring] = 16'd1;
+      submitted++;
+    end
+    reg_write(R_DEC_RING + R_PROD, 32'd1);
+    reg_write(R_ENC_RING + R_PROD, 32'd1);
+    req_addr_log.delete();
+    reg_write(R_CTRL, CTRL_ALL);
+    drain();
+    if (req_addr_log.size() < 2) begin
+      fail($sformatf("%0d descriptor reads", req_addr_log.size()));
+    end else begin
+      expect_eq(req_addr_log[0], ring_base[DEC], "first descriptor read from the decode ring");
+      expect_eq(req_addr_log[1], ring_base[ENC], "second descriptor read from the encode ring");
+    end
+    scenario_end();
+  endtask
+
   task automatic test_set_clear();
     int meets = set_clear_meets;
     int tries = 0;
@@ -1711,6 +1742,7 @@ module pcp_queue_tb;
       test_abort(DEC);
       test_abort(ENC);
       test_interleave();
+      test_first_fetch_order();
       test_set_clear();
       test_disable_during_read();
       test_stop_idle();
