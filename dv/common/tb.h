@@ -113,6 +113,7 @@ struct Options {
   std::vector<std::string> tests;
   bool list = false;
   bool verbose = false;
+  bool fail_fast = false;
   std::vector<std::string> verilator_args;
   std::string coverage_dir = ".";
 };
@@ -281,6 +282,8 @@ inline int run_tests(const char* suite, int argc, char** argv) {
       opts.coverage_dir = a.substr(14);
     } else if (a == "--list") {
       opts.list = true;
+    } else if (a == "+fail_fast") {
+      opts.fail_fast = true;
     } else if (a == "-v" || a == "--verbose") {
       opts.verbose = true;
     } else if (a.rfind("+verilator+rand+reset+", 0) == 0) {
@@ -344,6 +347,7 @@ inline int run_tests(const char* suite, int argc, char** argv) {
       failed++;
     }
     fflush(stdout);
+    if (opts.fail_fast && failed) break;
   }
 
   printf("%s: %u passed, %u failed\n", suite, passed, failed);

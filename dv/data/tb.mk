@@ -1,6 +1,7 @@
 DATA_BUILD   := $(BUILD)/data
 DATA_SEED    ?= 1
 DATA_DEFINES ?=
+DATA_COVERAGE ?=
 DATA_PYTHON  ?= python3
 VERILATOR    ?= verilator
 
@@ -9,7 +10,7 @@ DATA_DEPS   := $(DATA_CPP) $(wildcard dv/data/*.h dv/common/*.h dv/top/top_env.h
   sw/pcp_regs.h $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
 DATA_CFLAGS := -std=c++17 -O2 $(DATA_DEFINES) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
   -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-DATA_FLAGS  := --cc --exe --build -j 0 --assert -O3 -Wno-fatal -Wno-lint -Wno-style --top-module pcp_top \
+DATA_FLAGS  := --cc --exe --build -j 0 --assert -O3 $(DATA_COVERAGE) -Wno-fatal -Wno-lint -Wno-style --top-module pcp_top \
   $(DATA_DEFINES) -f rtl/pcp.f -CFLAGS "$(DATA_CFLAGS)" $(DATA_CPP)
 
 $(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
@@ -19,7 +20,7 @@ $(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 # the encoder outputs of the block are checked with galois as well, so the python path is passed on
 .PHONY: test-data perf
 test-data: $(DATA_BUILD)/vl/Vpcp_top
-	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_BUILD) $< +seed=$(DATA_SEED)
+	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_BUILD) $< +seed=$(DATA_SEED) $(if $(FAIL_FAST),+fail_fast)
 
 # outside make test: the performance runs
 perf: $(DATA_BUILD)/vl/Vpcp_top

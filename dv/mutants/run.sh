@@ -59,7 +59,7 @@ judge() {
 
 run_test() {
   local dir=$1 test=$2 log=$3 rc=0
-  timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory -j2 "$test" > "$log" 2>&1 || rc=$?
+  timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory -j2 FAIL_FAST=1 "$test" > "$log" 2>&1 || rc=$?
   judge "$log" "$rc"
 }
 

@@ -31,7 +31,7 @@ test-top: $(TOP_BUILD)/default/Vpcp_top $(TOP_BUILD)/nolist/Vpcp_top $(TOP_BUILD
 	for b in default nolist nocombine; do \
 	  tests=$$([ $$b = default ] || echo "$(TOP_REDUCED_TESTS)"); \
 	  echo "build $$b"; \
-	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $$tests \
+	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $(if $(FAIL_FAST),+fail_fast) $$tests \
 	    > $(TOP_BUILD)/$$b/run.log 2>&1 || true; \
 	  grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/$$b/run.log || true; \
 	  set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$$b/run.log || echo "top: 0 passed, 1 failed"); \
