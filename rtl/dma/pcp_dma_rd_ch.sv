@@ -268,7 +268,6 @@ module pcp_dma_rd_ch
         end
       end else if (busy_q && flush_q && !stopped && out_free) begin
         flush_q      <= 1'b0;
-        fill_q       <= '0;
         out_valid_q  <= 1'b1;
         out_q        <= '{data: acc_q, bytes: 5'(fill_q), last: 1'b1, status: ST_OK};
         final_sent_q <= 1'b1;
