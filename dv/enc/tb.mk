@@ -40,7 +40,7 @@ ENC_SIM_BINS := $(ENC_CONFIGS:%=$(ENC_BUILD)/sim_enc_%/Venc)
 define enc_run
 	@passed=0; failed=0; \
 	for bin in $(1); do \
-	  $$bin $(ENC_RUN_FLAGS) | tee $(ENC_BUILD)/last.log; \
+	  $$bin $(ENC_RUN_FLAGS) | tee $(ENC_BUILD)/last.log || true; \
 	  line=$$(tail -n 1 $(ENC_BUILD)/last.log); \
 	  p=$$(echo "$$line" | sed -n 's/.*: \([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  f=$$(echo "$$line" | sed -n 's/.*: \([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
