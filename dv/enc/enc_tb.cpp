@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -1060,26 +1061,40 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   for (int i = 1; i < argc; i++)
     if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 0);
+  bool fail_fast = false;
+  for (int i = 1; i < argc; i++)
+    if (!strcmp(argv[i], "+fail_fast")) fail_fast = true;
   Result r;
   double bpc = 0;
-  test_shapes(r, seed);
-  test_random(r, seed + 1, 240, false, "random codes, reliability-ordered masks");
-  test_random(r, seed + 2, 240, true, "random codes, arbitrary masks");
-  test_invalid(r, seed + 3);
-  test_errors(r, seed + 4);
-  test_tokens_and_aborts(r, seed + 5);
-  test_throughput(r, seed + 6, 0, false, bpc);
-  test_throughput(r, seed + 7, 0, true, bpc);
-  test_throughput(r, seed + 8, 3, false, bpc);
-  test_alternating(r, seed + 9);
-  test_short_run(r, seed + 10);
-  test_random_lengths(r, seed + 14);
-  test_abort_edge(r, seed + 11);
-  test_latency(r, seed + 15);
+  std::vector<std::function<void()>> tests = {
+      [&] { test_shapes(r, seed); },
+      [&] { test_random(r, seed + 1, 240, false, "random codes, reliability-ordered masks"); },
+      [&] { test_random(r, seed + 2, 240, true, "random codes, arbitrary masks"); },
+      [&] { test_invalid(r, seed + 3); },
+      [&] { test_errors(r, seed + 4); },
+      [&] { test_tokens_and_aborts(r, seed + 5); },
+      [&] { test_throughput(r, seed + 6, 0, false, bpc); },
+      [&] { test_throughput(r, seed + 7, 0, true, bpc); },
+      [&] { test_throughput(r, seed + 8, 3, false, bpc); },
+      [&] { test_alternating(r, seed + 9); },
+      [&] { test_short_run(r, seed + 10); },
+      [&] { test_random_lengths(r, seed + 14); },
+      [&] { test_abort_edge(r, seed + 11); },
+      [&] { test_latency(r, seed + 15); },
+  };
   for (int n_log2 : {5, 8, 10, 12, 15}) {
     if (n_log2 > kNMaxLog2) continue;
-    measure_rate(r, seed + 12, n_log2, Knobs{0, 0, 0, 20, 40, 0, 0}, ", write response 20-40", 0);
-    measure_rate(r, seed + 13, n_log2, Knobs{0, 0, 0, 2, 4, 0, 0}, ", write response 2-4", 0);
+    tests.push_back([&, n_log2] {
+      measure_rate(r, seed + 12, n_log2, Knobs{0, 0, 0, 20, 40, 0, 0}, ", write response 20-40", 0);
+    });
+    tests.push_back([&, n_log2] {
+      measure_rate(r, seed + 13, n_log2, Knobs{0, 0, 0, 2, 4, 0, 0}, ", write response 2-4", 0);
+    });
+  }
+  // a mutant run stops at the first failing test
+  for (auto& test : tests) {
+    test();
+    if (fail_fast && r.failed) break;
   }
 #if VM_COVERAGE
   Verilated::threadContextp()->coveragep()->write("coverage.dat");

@@ -8,7 +8,7 @@ ENC_RTL := rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/
 ENC_DEPS := $(ENC_RTL) rtl/pcp_assert.svh rtl/enc/enc.f dv/enc/tb.mk dv/model/pcp_model.cpp dv/model/pcp_model.h
 ENC_VFLAGS := --cc --exe --build -j 0 --assert $(ENC_COVERAGE) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
 # state that reset does not clear starts random
-ENC_RUN_FLAGS = +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED)
+ENC_RUN_FLAGS = +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED) $(if $(FAIL_FAST),+fail_fast)
 
 # encoder at the default and the layout geometry, crc engine at both widths
 ENC_CONFIGS := 64_15 16_12
