@@ -22,6 +22,7 @@ TESTS :=
 include tools/sim.mk tools/synth.mk
 include $(wildcard dv/*/tb.mk)
 include formal/formal.mk
+include coverage/coverage.mk
 
 .PHONY: ci check-tools lint test elab mutants clean FORCE
 

@@ -238,7 +238,14 @@ class ProfEnv {
     step();
   }
 
-  ~ProfEnv() { top_->final(); }
+  ~ProfEnv() {
+    top_->final();
+#if VM_COVERAGE
+    static unsigned instance = 0;
+    const std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
+    ctx_->coveragep()->write(path.c_str());
+#endif
+  }
 
   Vpcp_prof* top() { return top_.get(); }
   std::mt19937_64& rng() { return rng_; }
