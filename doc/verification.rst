@@ -338,7 +338,7 @@ rules.
      - measured
      - target
    * - (32768, 29492) decode cycles over the bound, worst of 8 frames
-     - 0.933 (5,088 of 5,455)
+     - 1.001 (5,088 of 5,081)
      - 1.1
    * - (32768, 29492) information throughput at 333 MHz
      - 1.93 Gbit/s (5,100 cycles a frame)
@@ -347,9 +347,28 @@ rules.
      - 45.1 coded bits a cycle (726 cycles a frame)
      - 32
 
-Decode cycles are below the bound on every code (ratios from 0.76 to 0.93),
-so the bound is an upper target and not a lower limit. The whole data suite
-runs in about 40 seconds after a build of about two minutes.
+The decode core's own testbench finds the decode cycles of every job that
+does not wait for the selector equal to the bound. The whole data suite runs
+in about 40 seconds after a build of about two minutes.
+
+Proofs, coverage and mutants
+----------------------------
+
+``make formal`` proves ordering, exclusive ownership, no loss and bounded
+progress on small configurations of the FIFO, the round-robin arbiter, the
+job tracker, the profile cache, the DMA buffer and the read-channel credits.
+Every proof is a full proof, and each has a cover run that shows its
+constraints still reach the interesting cases. ``make formal-sim`` runs the
+same properties as concurrent assertions under random stimulus.
+
+``make coverage`` builds the Verilator suites with line and branch coverage
+and reports the RTL alone, per unit and in total, with the exclusions of
+``coverage/exclusions.txt``.
+
+``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
+to a copy of the repository and runs the suite named in its row, which must
+fail with its closing line printed. The top-level suites stop at their first
+failing test in these runs.
 
 Not covered here
 ----------------
