@@ -17,6 +17,9 @@ DEFINES_pnr       := -DPCP_LANES=16 -DPCP_N_MAX_LOG2=12
 
 LINT_WAIVERS := rtl/lint_waivers.vlt
 
+# python must not import the repository's own folders as packages
+export PYTHONSAFEPATH := 1
+
 TESTS :=
 
 include tools/sim.mk tools/synth.mk
