@@ -38,13 +38,33 @@ ci:
 
 check-tools:
 	@missing=0; \
-	for tool in verilator slang sby yosys yosys-abc yices-smt2 $(SIM_TOOLS) $(SYNTH_TOOLS); do \
+	for tool in verilator verible-verilog-format slang sby yosys yosys-abc yices-smt2 $(SIM_TOOLS) $(SYNTH_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; missing=1; }; \
 	done; \
 	exit $$missing
 
+# formatting
+RTL_SOURCES  := $(shell find rtl -name '*.sv' -o -name '*.svh')
+FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2 --wrap_spaces=2 \
+                $(foreach item,formal_parameters named_parameter named_port port_declarations,--$(item)_indentation=indent) \
+                $(foreach item,assignment_statement case_items class_member_variable distribution_items \
+                  enum_assignment_statement formal_parameters module_net_variable named_parameter named_port \
+                  port_declarations struct_union_members,--$(item)_alignment=preserve)
+
+.PHONY: format format-check
+format:
+	verible-verilog-format $(FORMAT_FLAGS) --inplace $(RTL_SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || { echo "$$file: not formatted"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "format-check: clean"; else echo "format-check: run make format"; fi; \
+	exit $$status
+
 # lint
-lint: $(BUILDS:%=lint-%)
+lint: format-check $(BUILDS:%=lint-%)
 
 .PHONY: $(BUILDS:%=lint-%) lint-pnr
 $(BUILDS:%=lint-%) lint-pnr: lint-%:

@@ -14,43 +14,43 @@
 package pcp_pkg;
 
   // build options
-  localparam int unsigned LANES      = `PCP_LANES;
+  localparam int unsigned LANES = `PCP_LANES;
   localparam int unsigned N_MAX_LOG2 = `PCP_N_MAX_LOG2;
-  localparam bit          LIST_EN    = 1'(`PCP_LIST_EN);
-  localparam bit          COMBINE_EN = 1'(`PCP_COMBINE_EN);
+  localparam bit LIST_EN = 1'(`PCP_LIST_EN);
+  localparam bit COMBINE_EN = 1'(`PCP_COMBINE_EN);
 
   // list decoding and soft combining are accepted only once their datapaths are in the rtl
-  localparam bit LIST_ACCEPTED    = 1'b0;
+  localparam bit LIST_ACCEPTED = 1'b0;
   localparam bit COMBINE_ACCEPTED = 1'b0;
 
-  localparam int unsigned LANES_LOG2      = $clog2(LANES);
-  localparam int unsigned N_MAX           = 1 << N_MAX_LOG2;
-  localparam int unsigned N_MIN_LOG2      = 5;
+  localparam int unsigned LANES_LOG2 = $clog2(LANES);
+  localparam int unsigned N_MAX = 1 << N_MAX_LOG2;
+  localparam int unsigned N_MIN_LOG2 = 5;
   localparam int unsigned LIST_N_MAX_LOG2 = 12;
-  localparam int unsigned L_MAX           = 8;
-  localparam int unsigned CRC_MAX         = 24;
+  localparam int unsigned L_MAX = 8;
+  localparam int unsigned CRC_MAX = 24;
 
   // identity
-  localparam logic [31:0] ID_VALUE      = 32'h5043_5031;
+  localparam logic [31:0] ID_VALUE = 32'h5043_5031;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // fixed point
-  localparam int unsigned CH_W    = 6;
+  localparam int unsigned CH_W = 6;
   localparam int unsigned ALPHA_W = 8;
-  localparam int signed   CH_SAT    = 31;
-  localparam int signed   ALPHA_SAT = 127;
+  localparam int signed CH_SAT = 31;
+  localparam int signed ALPHA_SAT = 127;
 
-  typedef logic signed [CH_W-1:0]    ch_llr_t;
+  typedef logic signed [CH_W-1:0] ch_llr_t;
   typedef logic signed [ALPHA_W-1:0] alpha_t;
 
   // axi
-  localparam int unsigned AXI_ADDR_W  = 64;
-  localparam int unsigned AXI_DATA_W  = 128;
-  localparam int unsigned AXI_STRB_W  = AXI_DATA_W / 8;
-  localparam int unsigned AXI_ID_W    = 4;
+  localparam int unsigned AXI_ADDR_W = 64;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXIL_ADDR_W = 12;
   localparam int unsigned AXIL_DATA_W = 32;
-  localparam int unsigned BEAT_BYTES  = AXI_DATA_W / 8;
+  localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
 
   typedef logic [AXI_ADDR_W-1:0] addr_t;
   typedef logic [AXI_DATA_W-1:0] beat_t;
@@ -186,7 +186,7 @@ package pcp_pkg;
   } dma_wr_beat_t;
 
   // decode job tracking
-  localparam int unsigned JOB_ID_W  = 3;
+  localparam int unsigned JOB_ID_W = 3;
   localparam int unsigned JOB_SLOTS = 1 << JOB_ID_W;
 
   typedef logic [JOB_ID_W-1:0] job_id_t;
@@ -211,15 +211,15 @@ package pcp_pkg;
   } job_t;
 
   // profile cache
-  localparam int unsigned PROF_SLOTS        = 4;
-  localparam int unsigned SLOT_RECORDS      = 8192;
-  localparam int unsigned REC_W             = 4;
-  localparam int unsigned REC_PER_WORD      = 16;
-  localparam int unsigned REC_WORD_W        = REC_W * REC_PER_WORD;
-  localparam int unsigned SLOT_REC_WORDS    = SLOT_RECORDS / REC_PER_WORD;
-  localparam int unsigned REC_ADDR_W        = $clog2(PROF_SLOTS * SLOT_REC_WORDS);
-  localparam int unsigned MASK_WORDS        = N_MAX / LANES;
-  localparam int unsigned MASK_ADDR_W       = $clog2(PROF_SLOTS * MASK_WORDS);
+  localparam int unsigned PROF_SLOTS = 4;
+  localparam int unsigned SLOT_RECORDS = 8192;
+  localparam int unsigned REC_W = 4;
+  localparam int unsigned REC_PER_WORD = 16;
+  localparam int unsigned REC_WORD_W = REC_W * REC_PER_WORD;
+  localparam int unsigned SLOT_REC_WORDS = SLOT_RECORDS / REC_PER_WORD;
+  localparam int unsigned REC_ADDR_W = $clog2(PROF_SLOTS * SLOT_REC_WORDS);
+  localparam int unsigned MASK_WORDS = N_MAX / LANES;
+  localparam int unsigned MASK_ADDR_W = $clog2(PROF_SLOTS * MASK_WORDS);
 
   typedef enum logic [REC_W-1:0] {
     REC_INTERNAL = 4'd0,
@@ -279,13 +279,13 @@ package pcp_pkg;
 
   // read latency of a wrapped ram with registered output, and of the codeword port
   localparam int unsigned RAM_RD_LAT = 2;
-  localparam int unsigned CW_RD_LAT  = 3;
+  localparam int unsigned CW_RD_LAT = 3;
 
   // register file interface
-  localparam int unsigned RING_IDX_W  = 16;
+  localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned RING_LOG2_W = 4;
 
-  typedef logic [RING_IDX_W-1:0]  ring_idx_t;
+  typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [RING_LOG2_W-1:0] ring_log2_t;
 
   typedef struct packed {

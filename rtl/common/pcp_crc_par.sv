@@ -26,12 +26,12 @@ module pcp_crc_par
   output logic [CRC_MAX-1:0]   crc_o
 );
 
-  localparam int unsigned WIDTH_LOG2   = $clog2(WIDTH);
-  localparam int unsigned CHUNKS       = WIDTH_LOG2 + 1;
-  localparam int unsigned BUILD_STEP   = 4;
+  localparam int unsigned WIDTH_LOG2 = $clog2(WIDTH);
+  localparam int unsigned CHUNKS = WIDTH_LOG2 + 1;
+  localparam int unsigned BUILD_STEP = 4;
   localparam int unsigned BUILD_GROUPS = WIDTH / BUILD_STEP;
-  localparam int unsigned GROUP_W      = $clog2(BUILD_GROUPS + 1);
-  localparam int unsigned SHIFT_W      = $clog2(CRC_MAX + 1);
+  localparam int unsigned GROUP_W = $clog2(BUILD_GROUPS + 1);
+  localparam int unsigned SHIFT_W = $clog2(CRC_MAX + 1);
 
   typedef logic [CRC_MAX-1:0] crc_t;
 
@@ -105,8 +105,8 @@ module pcp_crc_par
     rest_next  = '0;
     chunk_bits = '0;
     for (int j = 0; j < CHUNKS; j++) begin
-      inject     |= {WIDTH{chunk_sel[j]}} & (head << (WIDTH - (1 << j)));
-      rest_next  |= {WIDTH{chunk_sel[j]}} & (rest_q >> (1 << j));
+      inject |= {WIDTH{chunk_sel[j]}} & (head << (WIDTH - (1 << j)));
+      rest_next |= {WIDTH{chunk_sel[j]}} & (rest_q >> (1 << j));
       chunk_bits |= {BITS_W{chunk_sel[j]}} & BITS_W'(1 << j);
       if ((1 << j) < CRC_MAX) begin
         carry |= {CRC_MAX{chunk_sel[j]}} & (state_q << (1 << j));

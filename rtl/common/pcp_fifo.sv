@@ -63,8 +63,7 @@ module pcp_fifo #(
     `PCP_ASSERT(count_range_a, count_q <= CNT_W'(DEPTH), clk_i, rst_ni)
   end
   `PCP_ASSERT(ptr_consistent_a,
-              (count_q == '0 || count_q == CNT_W'(DEPTH)) == (wr_ptr_q == rd_ptr_q),
-              clk_i, rst_ni)
+              (count_q == '0 || count_q == CNT_W'(DEPTH)) == (wr_ptr_q == rd_ptr_q), clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(in_hs_a, in_valid_i, in_ready_o || flush_i, in_data_i, clk_i, rst_ni)
 
 endmodule

@@ -19,7 +19,12 @@ module pcp_ram_1r1w #(
   logic [WIDTH-1:0] array_data;
 
 `ifdef PCP_MACROS
-  if (DEPTH * WIDTH > 4096) begin : g_macro
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
     localparam int unsigned MACRO_DEPTH = 128;
     localparam int unsigned MACRO_WIDTH = 64;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -30,7 +35,7 @@ module pcp_ram_1r1w #(
     logic [COLS*MACRO_WIDTH-1:0] wr_data_wide;
     logic [ROW_W-1:0] rd_row_q;
 
-    assign wr_data_wide = (COLS*MACRO_WIDTH)'(wr_data_i);
+    assign wr_data_wide = (COLS * MACRO_WIDTH)'(wr_data_i);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_wr;
@@ -45,6 +50,7 @@ module pcp_ram_1r1w #(
       end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
+`ifdef PCP_MACROS
         fakeregfile_128x64 u_macro (
           .wclk      (clk_i),
           .wen_in    (row_wr),
@@ -56,6 +62,7 @@ module pcp_ram_1r1w #(
           .raddr_in  (7'(rd_addr_i)),
           .rdata_out (row_data[row][col*MACRO_WIDTH +: MACRO_WIDTH])
         );
+`endif
       end
     end
 
@@ -73,9 +80,6 @@ module pcp_ram_1r1w #(
 
     assign array_data = WIDTH'(row_data[rd_row_q]);
   end else begin : g_flops
-`else
-  if (1) begin : g_flops
-`endif
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rd_q;
 

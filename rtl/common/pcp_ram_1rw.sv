@@ -21,7 +21,12 @@ module pcp_ram_1rw #(
   assign rd_en = en_i && !wr_i;
 
 `ifdef PCP_MACROS
-  if (DEPTH * WIDTH > 4096) begin : g_macro
+  localparam bit USE_MACRO = DEPTH * WIDTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
     localparam int unsigned MACRO_DEPTH = 256;
     localparam int unsigned MACRO_WIDTH = 256;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
@@ -32,18 +37,19 @@ module pcp_ram_1rw #(
     logic [COLS*MACRO_WIDTH-1:0] wr_data_wide;
     logic [ROW_W-1:0] rd_row_q;
 
-    assign wr_data_wide = (COLS*MACRO_WIDTH)'(wr_data_i);
+    assign wr_data_wide = (COLS * MACRO_WIDTH)'(wr_data_i);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
       if (ROWS > 1) begin : g_sel
-        assign row_en = en_i && (addr_i[ADDR_W-1:8] == (ADDR_W-8)'(row));
+        assign row_en = en_i && (addr_i[ADDR_W-1:8] == (ADDR_W - 8)'(row));
       end else begin : g_one
         assign row_en = en_i;
       end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
+`ifdef PCP_MACROS
         fakeram7_256x256 u_macro (
           .clk     (clk_i),
           .ce_in   (row_en),
@@ -52,6 +58,7 @@ module pcp_ram_1rw #(
           .wd_in   (wr_data_wide[col*MACRO_WIDTH +: MACRO_WIDTH]),
           .rd_out  (row_data[row][col*MACRO_WIDTH +: MACRO_WIDTH])
         );
+`endif
       end
     end
 
@@ -69,9 +76,6 @@ module pcp_ram_1rw #(
 
     assign array_data = WIDTH'(row_data[rd_row_q]);
   end else begin : g_flops
-`else
-  if (1) begin : g_flops
-`endif
     logic [WIDTH-1:0] mem_q [DEPTH];
     logic [WIDTH-1:0] rd_q;
 

@@ -42,7 +42,7 @@ module pcp_abmem
 );
 
   localparam int unsigned SRAM_MIN = SMALL_MAX + 1;
-  localparam int unsigned LL       = LANES_LOG2;
+  localparam int unsigned LL = LANES_LOG2;
 
   function automatic int unsigned areg_off(input int unsigned stage);
     return (1 << stage) - 2;
@@ -53,7 +53,7 @@ module pcp_abmem
   endfunction
 
   // alpha half banks
-  logic [LANES*ALPHA_W-1:0] bank_rd [2];
+  logic [LANES*ALPHA_W-1:0] bank_rd[2];
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_alpha_bank
     pcp_ram_1r1w #(
@@ -76,7 +76,7 @@ module pcp_abmem
   assign sram_b_o = bank_rd[1];
 
   // alpha registers of nodes of length 64 and below
-  llr_t areg_q [AREG_VALUES];
+  llr_t areg_q[AREG_VALUES];
 
   always_ff @(posedge clk_i) begin
     if (beat_c3_i.valid && beat_c3_i.wr_reg) begin
@@ -84,7 +84,7 @@ module pcp_abmem
         if (beat_c3_i.stage == stage_t'(s + 1)) begin
           for (int unsigned e = 0; e < (1 << s); e++) begin
             if ((1 << s) <= LANES || (e / LANES) == 32'(beat_c3_i.word)) begin
-              areg_q[areg_off(s) + e] <= res_i[e % LANES];
+              areg_q[areg_off(s)+e] <= res_i[e%LANES];
             end
           end
         end
@@ -244,9 +244,14 @@ module pcp_abmem
       if (cw_q1) begin
         ctl_q <= spine_ctl(1'b1, 1'b1, cw_word_q1, cw_n_q - 1'b1, cw_spine_q, cw_n_q);
       end else begin
-        ctl_q <= spine_ctl(beat_c2_i.valid && beat_c2_i.op == OP_G, 1'b0,
-                           word_t'(beat_c2_i.word), beat_c2_i.stage - stage_t'(2),
-                           beat_c2_i.spine, beat_c2_i.stage - 1'b1);
+        ctl_q <= spine_ctl(
+          beat_c2_i.valid && beat_c2_i.op == OP_G,
+          1'b0,
+          word_t'(beat_c2_i.word),
+          beat_c2_i.stage - stage_t'(2),
+          beat_c2_i.spine,
+          beat_c2_i.stage - 1'b1
+        );
       end
     end
   end
@@ -325,10 +330,10 @@ module pcp_abmem
       for (int unsigned e = 0; e < (1 << s); e++) begin
         if (bwr.stage == stage_t'(s) && ((1 << s) <= LANES || (e / LANES) == 32'(bwr.word))) begin
           if (bwr.valid_l) begin
-            bl_reg_q[breg_off(s) + e] <= bwr.data_l[e % LANES];
+            bl_reg_q[breg_off(s)+e] <= bwr.data_l[e%LANES];
           end
           if (bwr.valid_r) begin
-            br_reg_q[breg_off(s) + e] <= bwr.data_r[e % LANES];
+            br_reg_q[breg_off(s)+e] <= bwr.data_r[e%LANES];
           end
         end
       end
@@ -359,13 +364,15 @@ module pcp_abmem
   assign cw_rd_data_o = cw_data_q;
   assign cw_active_o  = cw_rd_en_i || cw_q1 || (ctl_q.valid && ctl_q.cw);
 
-  `PCP_ASSERT(cw_consumer_apart_a, !(cw_rd_en_i && beat_c1_i.valid && beat_c1_i.op == OP_G),
-              clk_i, rst_ni)
+  `PCP_ASSERT(cw_consumer_apart_a, !(cw_rd_en_i && beat_c1_i.valid && beat_c1_i.op == OP_G), clk_i,
+              rst_ni)
   `PCP_ASSERT(cw_xor_apart_a, !(cw_q1 && beat_c2_i.valid && beat_c2_i.op == OP_G), clk_i, rst_ni)
-  `PCP_ASSERT(beta_write_single_a, !(beat_c3_i.valid && beat_c3_i.op == OP_G
-                                     && (bwr_i.valid_l || bwr_i.valid_r)), clk_i, rst_ni)
-  `PCP_ASSERT(alpha_write_range_a, !(beat_c4_i.valid && beat_c4_i.wr_sram)
-              || 32'(beat_c4_i.wr_addr) < A_WORDS, clk_i, rst_ni)
+  `PCP_ASSERT(beta_write_single_a,
+              !(beat_c3_i.valid && beat_c3_i.op == OP_G && (bwr_i.valid_l || bwr_i.valid_r)),
+              clk_i, rst_ni)
+  `PCP_ASSERT(alpha_write_range_a,
+              !(beat_c4_i.valid && beat_c4_i.wr_sram) || 32'(beat_c4_i.wr_addr) < A_WORDS, clk_i,
+              rst_ni)
   `PCP_COVER(cw_read_c, cw_rd_en_i, clk_i, rst_ni)
   `PCP_COVER(spine_sibling_leaves_c, ctl_q.valid && !ctl_q.cw && (ctl_q.en_l & ctl_q.en_r) != '0,
              clk_i, rst_ni)

@@ -3,24 +3,24 @@ package pcp_core_pkg;
   import pcp_pkg::*;
 
   // stages are log2 of node length
-  localparam int unsigned STAGE_W   = 4;
-  localparam int unsigned STAGES    = N_MAX_LOG2;
+  localparam int unsigned STAGE_W = 4;
+  localparam int unsigned STAGES = N_MAX_LOG2;
   localparam int unsigned SMALL_MAX = 6;
 
   // one beat is a pair of words, one of each half of the node
   localparam int unsigned BEAT_W = (N_MAX_LOG2 - 1 > LANES_LOG2) ? N_MAX_LOG2 - 1 - LANES_LOG2 : 1;
   localparam int unsigned WORD_W = N_MAX_LOG2 - LANES_LOG2;
-  localparam int unsigned DUR_W  = BEAT_W + 2;
+  localparam int unsigned DUR_W = BEAT_W + 2;
 
   // alpha half banks
   // the words in use, (N_MAX / 2 - 64) / LANES, rounded up to a power of two
-  localparam int unsigned A_WORDS     = (N_MAX / 2 - 64) / LANES;
-  localparam int unsigned A_ADDR_W    = (A_WORDS > 1) ? $clog2(A_WORDS) : 1;
-  localparam int unsigned A_DEPTH     = 1 << A_ADDR_W;
-  localparam int unsigned RD_ADDR_W   = (A_ADDR_W > CH_ADDR_W) ? A_ADDR_W : CH_ADDR_W;
-  localparam int unsigned PATH_W      = $clog2(L_MAX);
+  localparam int unsigned A_WORDS = (N_MAX / 2 - 64) / LANES;
+  localparam int unsigned A_ADDR_W = (A_WORDS > 1) ? $clog2(A_WORDS) : 1;
+  localparam int unsigned A_DEPTH = 1 << A_ADDR_W;
+  localparam int unsigned RD_ADDR_W = (A_ADDR_W > CH_ADDR_W) ? A_ADDR_W : CH_ADDR_W;
+  localparam int unsigned PATH_W = $clog2(L_MAX);
   localparam int unsigned AREG_VALUES = 2 * (1 << SMALL_MAX) - 2;
-  localparam int unsigned BREG_BITS   = 2 * (1 << SMALL_MAX) - 1;
+  localparam int unsigned BREG_BITS = 2 * (1 << SMALL_MAX) - 1;
 
   // node decoder widths
   localparam int unsigned SUM_W = ALPHA_W + N_MAX_LOG2;
@@ -29,8 +29,8 @@ package pcp_core_pkg;
   localparam int unsigned IDX_W = N_MAX_LOG2;
 
   typedef logic [STAGE_W-1:0] stage_t;
-  typedef logic [BEAT_W-1:0]  beat_idx_t;
-  typedef logic [WORD_W-1:0]  word_t;
+  typedef logic [BEAT_W-1:0] beat_idx_t;
+  typedef logic [WORD_W-1:0] word_t;
 
   typedef enum logic [2:0] {
     OP_F       = 3'd0,
@@ -99,10 +99,10 @@ package pcp_core_pkg;
   } flip_t;
 
   typedef logic signed [ALPHA_W-1:0] llr_t;
-  typedef llr_t [LANES-1:0]          llr_vec_t;
+  typedef llr_t [LANES-1:0] llr_vec_t;
 
-  localparam logic signed [ALPHA_W:0] SUM_HI = (ALPHA_W+1)'(ALPHA_SAT);
-  localparam logic signed [ALPHA_W:0] SUM_LO = (ALPHA_W+1)'(-ALPHA_SAT);
+  localparam logic signed [ALPHA_W:0] SUM_HI = (ALPHA_W + 1)'(ALPHA_SAT);
+  localparam logic signed [ALPHA_W:0] SUM_LO = (ALPHA_W + 1)'(-ALPHA_SAT);
 
   function automatic llr_t sat_alpha(input logic signed [ALPHA_W:0] value);
     if (value > SUM_HI) begin
@@ -125,7 +125,7 @@ package pcp_core_pkg;
 
   function automatic llr_t g_llr(input llr_t a, input llr_t b, input logic beta);
     logic signed [ALPHA_W:0] sum;
-    sum = beta ? (ALPHA_W+1)'(b) - (ALPHA_W+1)'(a) : (ALPHA_W+1)'(b) + (ALPHA_W+1)'(a);
+    sum = beta ? (ALPHA_W + 1)'(b) - (ALPHA_W + 1)'(a) : (ALPHA_W + 1)'(b) + (ALPHA_W + 1)'(a);
     return sat_alpha(sum);
   endfunction
 

@@ -295,8 +295,9 @@ module pcp_dec_core
 
   `PCP_ASSERT_HANDSHAKE(job_out_hs_a, job_valid_o, job_ready_i, job_o, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_out_valid_known_a, job_valid_o, clk_i, rst_ni)
-  `PCP_ASSERT(node_writes_apart_a, 32'(bwr_rate1.valid_l) + 32'(bwr_leaf_if.valid_l)
-              + 32'(bwr_repspc.valid_l) <= 1, clk_i, rst_ni)
+  `PCP_ASSERT(node_writes_apart_a,
+              32'(bwr_rate1.valid_l) + 32'(bwr_leaf_if.valid_l) + 32'(bwr_repspc.valid_l) <= 1,
+              clk_i, rst_ni)
   `PCP_ASSERT(seq_busy_in_decode_a, (state_q == CORE_DECODE) || !seq_busy, clk_i, rst_ni)
   `PCP_ASSERT(codeword_read_owned_a, !cw_rd_en_i || (cw_busy_q && cw_handed_q), clk_i, rst_ni)
   `PCP_ASSERT(n_supported_a, !seq_start || job_i.job.n_log2 >= 4'(N_MIN_LOG2), clk_i, rst_ni)

@@ -38,14 +38,14 @@ module pcp_dec_seq
 );
 
   localparam int unsigned REC_FIFO_DEPTH = 4;
-  localparam int unsigned REC_CNT_W      = $clog2(REC_FIFO_DEPTH + 1);
-  localparam int unsigned REC_WORDS      = PROF_SLOTS * SLOT_REC_WORDS;
+  localparam int unsigned REC_CNT_W = $clog2(REC_FIFO_DEPTH + 1);
+  localparam int unsigned REC_WORDS = PROF_SLOTS * SLOT_REC_WORDS;
   localparam int unsigned REC_WORD_CNT_W = $clog2(REC_WORDS + 1);
-  localparam int unsigned SLOT_WORD_W    = $clog2(SLOT_REC_WORDS);
-  localparam int unsigned REC_IDX_W      = $clog2(REC_PER_WORD);
-  localparam int unsigned DRAIN_CYCLES   = 6;
-  localparam int unsigned SP_W           = $clog2(STAGES + 1);
-  localparam int unsigned STACK_DEPTH    = 1 << SP_W;
+  localparam int unsigned SLOT_WORD_W = $clog2(SLOT_REC_WORDS);
+  localparam int unsigned REC_IDX_W = $clog2(REC_PER_WORD);
+  localparam int unsigned DRAIN_CYCLES = 6;
+  localparam int unsigned SP_W = $clog2(STAGES + 1);
+  localparam int unsigned STACK_DEPTH = 1 << SP_W;
 
   typedef enum logic [1:0] {
     SEQ_IDLE  = 2'd0,
@@ -221,7 +221,7 @@ module pcp_dec_seq
     .count_o     (rec_fifo_count)
   );
 
-  assign rec_head = rec_e'(rec_fifo_data[rec_idx_q*REC_W +: REC_W]);
+  assign rec_head = rec_e'(rec_fifo_data[rec_idx_q*REC_W+:REC_W]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,18 +424,16 @@ module pcp_dec_seq
   assign ch_rd_buf_o  = buf_q;
   assign ch_rd_addr_o = CH_ADDR_W'(beat_c1_q.rd_addr);
 
-  `PCP_ASSERT(rec_fifo_room_a, !(fetch_pipe_q[RAM_RD_LAT-1] && state_q != SEQ_IDLE) || rec_fifo_ready,
-              clk_i, rst_ni)
-  `PCP_ASSERT(record_known_a, !(state_q == SEQ_RUN && slot_free && !next_pop_q && rec_fifo_valid)
-              || (rec_head inside {REC_INTERNAL, REC_RATE0, REC_RATE1, REC_REP, REC_SPC,
-                                   REC_REPSPC, REC_LEAF_IF}), clk_i, rst_ni)
-  `PCP_ASSERT(record_fits_a, !issue || next_pop_q
-              || (cand_op == OP_F && cand_stage >= stage_t'(2))
-              || (cand_op inside {OP_RATE0, OP_RATE1} && cand_stage >= stage_t'(1))
-              || (cand_op == OP_REP && cand_stage >= stage_t'(1))
-              || (cand_op == OP_SPC && cand_stage >= stage_t'(2))
-              || (cand_op == OP_REPSPC && cand_stage == stage_t'(3))
-              || (cand_op == OP_LEAF_IF && cand_stage == stage_t'(1)), clk_i, rst_ni)
+  `PCP_ASSERT(rec_fifo_room_a,
+              !(fetch_pipe_q[RAM_RD_LAT-1] && state_q != SEQ_IDLE) || rec_fifo_ready, clk_i, rst_ni)
+  `PCP_ASSERT(
+    record_known_a,
+    !(state_q == SEQ_RUN && slot_free && !next_pop_q && rec_fifo_valid) || (rec_head inside {REC_INTERNAL, REC_RATE0, REC_RATE1, REC_REP, REC_SPC, REC_REPSPC, REC_LEAF_IF}),
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    record_fits_a,
+    !issue || next_pop_q || (cand_op == OP_F && cand_stage >= stage_t'(2)) || (cand_op inside {OP_RATE0, OP_RATE1} && cand_stage >= stage_t'(1)) || (cand_op == OP_REP && cand_stage >= stage_t'(1)) || (cand_op == OP_SPC && cand_stage >= stage_t'(2)) || (cand_op == OP_REPSPC && cand_stage == stage_t'(3)) || (cand_op == OP_LEAF_IF && cand_stage == stage_t'(1)),
+    clk_i, rst_ni)
   `PCP_ASSERT(start_idle_a, !start_i || state_q == SEQ_IDLE, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, beat_c1_q.valid, clk_i, rst_ni)
   `PCP_COVER(hold_stall_c, state_q == SEQ_RUN && slot_free && cand_valid && cand_beta && hold_i,

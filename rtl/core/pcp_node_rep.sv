@@ -61,8 +61,11 @@ module pcp_node_rep
         tag_q[k] <= '0;
       end
     end else begin
-      tag_q[0] <= '{valid: beat_c3_i.valid && beat_c3_i.op == OP_REP,
-                   first: beat_c3_i.first, last: beat_c3_i.last};
+      tag_q[0] <= '{
+        valid: beat_c3_i.valid && beat_c3_i.op == OP_REP,
+        first: beat_c3_i.first,
+        last: beat_c3_i.last
+      };
       for (int unsigned k = 1; k < 4; k++) begin
         tag_q[k] <= tag_q[k-1];
       end
@@ -124,8 +127,8 @@ module pcp_node_rep
 
   assign sign_o = acc_q[SUM_W-1];
 
-  `PCP_ASSERT(rep_beats_ordered_a, !(tag_q[3].valid && !tag_q[3].first) || last_valid_q,
-              clk_i, rst_ni)
+  `PCP_ASSERT(rep_beats_ordered_a, !(tag_q[3].valid && !tag_q[3].first) || last_valid_q, clk_i,
+              rst_ni)
   `PCP_COVER(rep_multi_beat_c, tag_q[3].valid && tag_q[3].last && !tag_q[3].first, clk_i, rst_ni)
 
 endmodule

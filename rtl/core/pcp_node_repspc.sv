@@ -18,7 +18,7 @@ module pcp_node_repspc
   output bwr_t      bwr_o
 );
 
-  localparam int unsigned HALF  = 4;
+  localparam int unsigned HALF = 4;
   localparam int unsigned REP_W = ALPHA_W + 2;
 
   logic                     valid_q;
@@ -83,7 +83,8 @@ module pcp_node_repspc
     bwr_o.data_r  = LANES'(spc);
   end
 
-  `PCP_ASSERT(repspc_stage_a, !(beat_c3_i.valid && beat_c3_i.op == OP_REPSPC)
-              || beat_c3_i.stage == stage_t'(3), clk_i, rst_ni)
+  `PCP_ASSERT(repspc_stage_a,
+              !(beat_c3_i.valid && beat_c3_i.op == OP_REPSPC) || beat_c3_i.stage == stage_t'(3),
+              clk_i, rst_ni)
 
 endmodule

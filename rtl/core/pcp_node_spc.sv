@@ -82,8 +82,13 @@ module pcp_node_spc
         tag_q[k] <= '0;
       end
     end else begin
-      tag_q[0] <= '{valid: beat_c3_i.valid && beat_c3_i.op == OP_SPC, first: beat_c3_i.first,
-                   last: beat_c3_i.last, stage: beat_c3_i.stage, word: beat_c3_i.word};
+      tag_q[0] <= '{
+        valid: beat_c3_i.valid && beat_c3_i.op == OP_SPC,
+        first: beat_c3_i.first,
+        last: beat_c3_i.last,
+        stage: beat_c3_i.stage,
+        word: beat_c3_i.word
+      };
       for (int unsigned k = 1; k < 4; k++) begin
         tag_q[k] <= tag_q[k-1];
       end

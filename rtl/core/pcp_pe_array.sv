@@ -125,8 +125,8 @@ module pcp_pe_array
   // f/g elements
   always_comb begin
     for (int unsigned j = 0; j < LANES; j++) begin
-      res[j] = (beat_c3_i.op == OP_G) ? g_llr(opnd_a[j], opnd_b[j], beta_i[j])
-                                     : f_llr(opnd_a[j], opnd_b[j]);
+      res[j] = (beat_c3_i.op == OP_G) ? g_llr(opnd_a[j], opnd_b[j], beta_i[j]) :
+        f_llr(opnd_a[j], opnd_b[j]);
     end
   end
 
@@ -145,10 +145,13 @@ module pcp_pe_array
 
   `PCP_ASSERT_ONEHOT0(sel_a_onehot_a, sel_a_c3_q, clk_i, rst_ni)
   `PCP_ASSERT_ONEHOT0(sel_b_onehot_a, sel_b_c3_q, clk_i, rst_ni)
-  `PCP_ASSERT(bypass_sram_only_a, (sel_a_c3_q == '0 && sel_b_c3_q == '0)
-              || (beat_c3_i.valid && beat_c3_i.src == SRC_SRAM), clk_i, rst_ni)
+  `PCP_ASSERT(
+    bypass_sram_only_a,
+    (sel_a_c3_q == '0 && sel_b_c3_q == '0) || (beat_c3_i.valid && beat_c3_i.src == SRC_SRAM),
+    clk_i, rst_ni)
   `PCP_COVER(bypass_a_c, sel_a_c3_q != '0, clk_i, rst_ni)
   `PCP_COVER(bypass_b_c, sel_b_c3_q != '0, clk_i, rst_ni)
-  `PCP_COVER(bypass_oldest_c, sel_b_c3_q[BYPASS_DEPTH-1] || sel_a_c3_q[BYPASS_DEPTH-1], clk_i, rst_ni)
+  `PCP_COVER(bypass_oldest_c, sel_b_c3_q[BYPASS_DEPTH-1] || sel_a_c3_q[BYPASS_DEPTH-1], clk_i,
+             rst_ni)
 
 endmodule

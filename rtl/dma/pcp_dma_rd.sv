@@ -42,7 +42,7 @@ module pcp_dma_rd
 );
 
   localparam int unsigned REQUESTERS = RD_CLIENTS + 1;
-  localparam int unsigned SG_SLOT    = RD_CLIENTS;
+  localparam int unsigned SG_SLOT = RD_CLIENTS;
   localparam int unsigned OWNER_DEPTH = 16;
 
   logic      [RD_CLIENTS-1:0] burst_valid;
@@ -102,7 +102,7 @@ module pcp_dma_rd
                                data_valid[c], fetch_grant[c], entry_valid[c]};
     end else begin : g_present
       pcp_dma_rd_ch #(
-        .BUF_DEPTH ((c == int'(RD_DESC)) ? RD_BUF_DEPTH_SMALL : RD_BUF_DEPTH)
+        .BUF_DEPTH((c == int'(RD_DESC)) ? RD_BUF_DEPTH_SMALL : RD_BUF_DEPTH)
       ) u_ch (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -138,7 +138,7 @@ module pcp_dma_rd
 
   // arbitration, one burst per grant
   pcp_dma_rr #(
-    .N (SG_OWNERS)
+    .N(SG_OWNERS)
   ) u_sg_rr (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -153,7 +153,7 @@ module pcp_dma_rd
   assign ar_req  = {(fetch_valid != '0) && owner_ready, burst_valid} & {REQUESTERS{ar_load}};
 
   pcp_dma_rr #(
-    .N (REQUESTERS)
+    .N(REQUESTERS)
   ) u_ar_rr (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -267,14 +267,15 @@ module pcp_dma_rd
 
   assign idle_o = (outstanding_q == '0) && !arvalid_q && !r_valid_q && (busy == '0);
 
-  `PCP_ASSERT_HANDSHAKE(ar_hs_a, m_axi_arvalid_o, m_axi_arready_i,
-                        {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(ar_hs_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
+                                                                    m_axi_arlen_o}, clk_i, rst_ni)
   `PCP_ASSERT(ar_len_a, m_axi_arvalid_o |-> (m_axi_arlen_o < 8'(BURST_BEATS)), clk_i, rst_ni)
-  `PCP_ASSERT(ar_4k_a, m_axi_arvalid_o |->
-              ((13'(m_axi_araddr_o[11:0]) + 13'({m_axi_arlen_o, 4'b0000}) + 13'(BEAT_BYTES)) <=
-               13'd4096), clk_i, rst_ni)
-  `PCP_ASSERT(ar_aligned_a, m_axi_arvalid_o |-> (m_axi_araddr_o[BEAT_OFF_W-1:0] == '0),
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    ar_4k_a,
+    m_axi_arvalid_o |-> ((13'(m_axi_araddr_o[11:0]) + 13'({m_axi_arlen_o, 4'b0000}) + 13'(BEAT_BYTES)) <= 13'd4096),
+    clk_i, rst_ni)
+  `PCP_ASSERT(ar_aligned_a, m_axi_arvalid_o |-> (m_axi_araddr_o[BEAT_OFF_W-1:0] == '0), clk_i,
+              rst_ni)
   `PCP_ASSERT(outstanding_range_a, outstanding_q <= RD_CNT_W'(RD_OUTSTANDING), clk_i, rst_ni)
   `PCP_ASSERT(owner_range_a, owner_count <= ($bits(owner_count))'(SG_OWNERS), clk_i, rst_ni)
   `PCP_ASSERT(r_id_known_a, r_valid_q |-> r_known, clk_i, rst_ni)

@@ -286,7 +286,8 @@ module pcp_dma_rd_ch
   `PCP_ASSERT_HANDSHAKE(beat_hs_a, beat_valid_o, beat_ready_i, beat_o, clk_i, rst_ni)
   `PCP_ASSERT(req_len_a, start |-> (req_i.len != '0), clk_i, rst_ni)
   `PCP_ASSERT(credit_range_a, credit_q <= CREDIT_W'(BUF_DEPTH), clk_i, rst_ni)
-  `PCP_ASSERT(shape_count_a, CREDIT_W'(shape_count) <= CREDIT_W'(BUF_DEPTH) - credit_q, clk_i, rst_ni)
+  `PCP_ASSERT(shape_count_a, CREDIT_W'(shape_count) <= CREDIT_W'(BUF_DEPTH) - credit_q, clk_i,
+              rst_ni)
   `PCP_ASSERT(data_room_a, data_valid_i |-> buf_ready, clk_i, rst_ni)
   `PCP_ASSERT(data_credit_a, data_valid_i |-> (credit_q != CREDIT_W'(BUF_DEPTH)), clk_i, rst_ni)
   `PCP_ASSERT(data_busy_a, data_valid_i |-> busy_q, clk_i, rst_ni)

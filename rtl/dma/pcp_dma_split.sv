@@ -20,7 +20,7 @@ module pcp_dma_split
 );
 
   localparam int unsigned SPAN_W = $clog2(MAX_BURST_BYTES) + 1;
-  localparam int unsigned LOW_W  = SPAN_W - 1;
+  localparam int unsigned LOW_W = SPAN_W - 1;
 
   logic      cur_valid_q;
   addr_t     cur_addr_q;
@@ -89,12 +89,12 @@ module pcp_dma_split
     end
   end
 
-  `PCP_ASSERT(piece_len_a, (piece_valid_i && piece_ready_o) |-> (piece_i.len != '0),
-              clk_i, rst_ni)
+  `PCP_ASSERT(piece_len_a, (piece_valid_i && piece_ready_o) |-> (piece_i.len != '0), clk_i, rst_ni)
   `PCP_ASSERT(remain_a, cur_valid_q |-> (cur_remain_q != '0), clk_i, rst_ni)
   `PCP_ASSERT(end_in_block_a, generate_burst |-> !end_byte[SPAN_W-1], clk_i, rst_ni)
   `PCP_ASSERT(ready_valid_a, burst_ready_i |-> burst_valid_q, clk_i, rst_ni)
-  `PCP_ASSERT(burst_hold_a, (burst_valid_q && !burst_ready_i && !clear_i) |=>
-              (burst_valid_q && $stable(burst_q)), clk_i, rst_ni)
+  `PCP_ASSERT(
+    burst_hold_a, (burst_valid_q && !burst_ready_i && !clear_i) |=> (burst_valid_q && $stable
+                  (burst_q)), clk_i, rst_ni)
 
 endmodule

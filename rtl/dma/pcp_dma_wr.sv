@@ -47,7 +47,7 @@ module pcp_dma_wr
 );
 
   localparam int unsigned ORDER_DEPTH = 16;
-  localparam int unsigned PEND_W      = $clog2(ORDER_DEPTH + WR_CLIENTS * WR_BURST_QUEUE + 1);
+  localparam int unsigned PEND_W = $clog2(ORDER_DEPTH + WR_CLIENTS * WR_BURST_QUEUE + 1);
 
   logic      [WR_CLIENTS-1:0] burst_valid;
   wr_addr_t  [WR_CLIENTS-1:0] burst;
@@ -117,7 +117,7 @@ module pcp_dma_wr
                                burst_grant[c], data_ready[c], quiet[c], resp_err[c]};
     end else begin : g_present
       pcp_dma_wr_ch #(
-        .BUF_DEPTH ((c == int'(WR_CPL)) ? WR_BUF_DEPTH_SMALL : WR_BUF_DEPTH)
+        .BUF_DEPTH((c == int'(WR_CPL)) ? WR_BUF_DEPTH_SMALL : WR_BUF_DEPTH)
       ) u_ch (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -156,7 +156,7 @@ module pcp_dma_wr
   assign aw_req  = burst_valid & (burst_drop | {WR_CLIENTS{aw_room}}) & {WR_CLIENTS{order_ready}};
 
   pcp_dma_rr #(
-    .N (WR_CLIENTS)
+    .N(WR_CLIENTS)
   ) u_aw_rr (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -338,20 +338,21 @@ module pcp_dma_wr
   `PCP_ASSERT(ghost_room_a, grant_issue |-> ghost_ready, clk_i, rst_ni)
   `PCP_ASSERT(ghost_order_a, ghost_count <= order_count + 1'b1, clk_i, rst_ni)
   `PCP_ASSERT(w_burst_known_a, m_axi_wvalid_o |-> ghost_valid, clk_i, rst_ni)
-  `PCP_ASSERT(w_last_a, m_axi_wvalid_o |-> (m_axi_wlast_o == (ghost_seen_q == ghost_len)),
-              clk_i, rst_ni)
+  `PCP_ASSERT(w_last_a, m_axi_wvalid_o |-> (m_axi_wlast_o == (ghost_seen_q == ghost_len)), clk_i,
+              rst_ni)
 `endif
 
-  `PCP_ASSERT_HANDSHAKE(aw_hs_a, m_axi_awvalid_o, m_axi_awready_i,
-                        {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}, clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(w_hs_a, m_axi_wvalid_o, m_axi_wready_i,
-                        {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(aw_hs_a, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
+                                                                    m_axi_awlen_o}, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(w_hs_a, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                                 m_axi_wlast_o}, clk_i, rst_ni)
   `PCP_ASSERT(aw_len_a, m_axi_awvalid_o |-> (m_axi_awlen_o < 8'(BURST_BEATS)), clk_i, rst_ni)
-  `PCP_ASSERT(aw_4k_a, m_axi_awvalid_o |->
-              ((13'(m_axi_awaddr_o[11:0]) + 13'({m_axi_awlen_o, 4'b0000}) + 13'(BEAT_BYTES)) <=
-               13'd4096), clk_i, rst_ni)
-  `PCP_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[BEAT_OFF_W-1:0] == '0),
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    aw_4k_a,
+    m_axi_awvalid_o |-> ((13'(m_axi_awaddr_o[11:0]) + 13'({m_axi_awlen_o, 4'b0000}) + 13'(BEAT_BYTES)) <= 13'd4096),
+    clk_i, rst_ni)
+  `PCP_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[BEAT_OFF_W-1:0] == '0), clk_i,
+              rst_ni)
   `PCP_ASSERT(outstanding_range_a, outstanding_q <= WR_CNT_W'(WR_OUTSTANDING), clk_i, rst_ni)
   `PCP_ASSERT(b_id_known_a, b_valid_q |-> b_known, clk_i, rst_ni)
   `PCP_ASSERT(w_strb_a, m_axi_wvalid_o |-> (m_axi_wstrb_o != '0), clk_i, rst_ni)

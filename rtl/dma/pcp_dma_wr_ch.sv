@@ -46,8 +46,8 @@ module pcp_dma_wr_ch
   output logic         busy_o
 );
 
-  localparam int unsigned ACC_BYTES  = 2 * BEAT_BYTES;
-  localparam int unsigned FILL_W     = $clog2(ACC_BYTES + 1);
+  localparam int unsigned ACC_BYTES = 2 * BEAT_BYTES;
+  localparam int unsigned FILL_W = $clog2(ACC_BYTES + 1);
   localparam int unsigned COMPLETE_W = $clog2(WR_BURST_QUEUE + 1);
 
   logic         busy_q;
@@ -295,7 +295,8 @@ module pcp_dma_wr_ch
   `PCP_ASSERT(complete_count_a, complete_q + shape_count == addr_count, clk_i, rst_ni)
   `PCP_ASSERT(final_data_a, (burst_end && shape.last) |-> last_taken_q, clk_i, rst_ni)
   `PCP_ASSERT(grant_valid_a, burst_grant_i |-> burst_valid_o, clk_i, rst_ni)
-  `PCP_ASSERT(idle_quiet_a, !busy_q |-> (walker_idle && split_idle && !shape_valid &&
-                                          !addr_valid && quiet_i), clk_i, rst_ni)
+  `PCP_ASSERT(idle_quiet_a,
+              !busy_q |-> (walker_idle && split_idle && !shape_valid && !addr_valid && quiet_i),
+              clk_i, rst_ni)
 
 endmodule

@@ -263,10 +263,10 @@ module pcp_enc
 
   // output write, ceil(E / 8) bytes
   assign wr_job_req = '{
-    addr: jobs[wr_job_id].out_addr,
-    len:  (32'(jobs[wr_job_id].e_len) + 32'd7) >> 3,
-    sg:   jobs[wr_job_id].flags.out_sg
-  };
+      addr: jobs[wr_job_id].out_addr,
+      len: (32'(jobs[wr_job_id].e_len) + 32'd7) >> 3,
+      sg: jobs[wr_job_id].flags.out_sg
+    };
 
   pcp_enc_wr u_wr (
     .clk_i            (clk_i),
@@ -296,7 +296,8 @@ module pcp_enc
     .finish_id_o      (finish_id)
   );
 
-  `PCP_ASSERT_HANDSHAKE(mask_req_hs_a, mask_req_valid_o, mask_req_ready_i, mask_req_o, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(mask_req_hs_a, mask_req_valid_o, mask_req_ready_i, mask_req_o, clk_i,
+                        rst_ni)
   `PCP_ASSERT_HANDSHAKE(pay_req_hs_a, pay_req_valid_o, pay_req_ready_i, pay_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(wr_req_hs_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(wr_beat_hs_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)

@@ -25,7 +25,7 @@ module pcp_enc_align
   output enc_report_t         report_o
 );
 
-  localparam int unsigned BUF_W   = 2 * BEAT_W;
+  localparam int unsigned BUF_W = 2 * BEAT_W;
   localparam int unsigned COUNT_W = $clog2(BUF_W + 1);
 
   logic [BUF_W-1:0]    buf_q;
@@ -119,8 +119,9 @@ module pcp_enc_align
   `PCP_ASSERT(consume_held_a, 32'(consume) <= 32'(count_q), clk_i, rst_ni)
   `PCP_ASSERT(buffer_clean_a, (buf_q & ({BUF_W{1'b1}} << count_q)) == '0, clk_i, rst_ni)
   `PCP_ASSERT(piece_bits_range_a, !piece_valid_i || (32'(piece_i.bits) <= BEAT_W), clk_i, rst_ni)
-  `PCP_ASSERT(piece_clean_a, !piece_valid_i || ((piece_i.data & ({BEAT_W{1'b1}} << piece_i.bits)) == '0),
-              clk_i, rst_ni)
+  `PCP_ASSERT(piece_clean_a,
+              !piece_valid_i || ((piece_i.data & ({BEAT_W{1'b1}} << piece_i.bits)) == '0), clk_i,
+              rst_ni)
   `PCP_ASSERT(drop_progress_a, !drop_q || (drop_left_q != '0), clk_i, rst_ni)
   `PCP_ASSERT(take_bound_a, !word_valid_i || (32'(take) <= LANES), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(piece_valid_known_a, piece_valid_i, clk_i, rst_ni)

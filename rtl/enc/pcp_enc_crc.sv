@@ -29,7 +29,7 @@ module pcp_enc_crc
   output enc_piece_t           piece_o
 );
 
-  localparam int unsigned SUB_W     = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
+  localparam int unsigned SUB_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
   localparam int unsigned CRC_BITS_W = $clog2(LANES + 1);
 
   typedef enum logic [1:0] {
@@ -132,7 +132,7 @@ module pcp_enc_crc
   assign id_pop = (state_q == CRC_TAIL) && crc_idle && piece_space;
 
   pcp_crc_par #(
-    .WIDTH (LANES)
+    .WIDTH(LANES)
   ) u_crc (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

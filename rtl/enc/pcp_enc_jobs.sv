@@ -174,8 +174,9 @@ module pcp_enc_jobs
     end
 
     `PCP_ASSERT(finish_active_a, !hit_finish || (active_q[id] && !finished_q[id]), clk_i, rst_ni)
-    `PCP_ASSERT(wb_start_active_a, !hit_wb_start || (active_q[id] && !finished_q[id] && !wb_started_q[id]),
-                clk_i, rst_ni)
+    `PCP_ASSERT(wb_start_active_a,
+                !hit_wb_start || (active_q[id] && !finished_q[id] && !wb_started_q[id]), clk_i,
+                rst_ni)
     `PCP_ASSERT(wb_start_ok_a, !hit_wb_start || (status_q[id] == ST_OK), clk_i, rst_ni)
   end
 
@@ -186,9 +187,11 @@ module pcp_enc_jobs
   `PCP_ASSERT_HANDSHAKE(done_hs_a, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
   `PCP_ASSERT(accept_free_id_a, !accept || !active_q[accept_id], clk_i, rst_ni)
   `PCP_ASSERT(order_matches_active_a, 32'(order_count) == 32'($countones(active_q)), clk_i, rst_ni)
-  `PCP_ASSERT(mask_report_active_a, !mask_report_i.valid || active_q[mask_report_i.id], clk_i, rst_ni)
+  `PCP_ASSERT(mask_report_active_a, !mask_report_i.valid || active_q[mask_report_i.id], clk_i,
+              rst_ni)
   `PCP_ASSERT(pay_report_active_a, !pay_report_i.valid || active_q[pay_report_i.id], clk_i, rst_ni)
-  `PCP_ASSERT(place_report_active_a, !place_report_i.valid || active_q[place_report_i.id], clk_i, rst_ni)
+  `PCP_ASSERT(place_report_active_a, !place_report_i.valid || active_q[place_report_i.id], clk_i,
+              rst_ni)
   `PCP_ASSERT(wr_report_active_a, !wr_report_i.valid || active_q[wr_report_i.id], clk_i, rst_ni)
   `PCP_ASSERT(done_finished_a, !done_valid_q || !active_q[done_id_q], clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(done_valid_known_a, done_valid_o, clk_i, rst_ni)

@@ -28,9 +28,9 @@ module pcp_enc_pack
 );
 
   localparam int unsigned BEAT_DEPTH = 8;
-  localparam int unsigned BUF_W      = 2 * BEAT_W;
-  localparam int unsigned COUNT_W    = $clog2(BUF_W + 1);
-  localparam int unsigned KEEP_W     = CLEAR_W;
+  localparam int unsigned BUF_W = 2 * BEAT_W;
+  localparam int unsigned COUNT_W = $clog2(BUF_W + 1);
+  localparam int unsigned KEEP_W = CLEAR_W;
 
   logic                 id_valid;
   logic                 id_ready;
@@ -202,7 +202,8 @@ module pcp_enc_pack
   `PCP_ASSERT(count_range_a, 32'(count_q) <= BUF_W, clk_i, rst_ni)
   `PCP_ASSERT(buffer_clean_a, (buf_q & ({BUF_W{1'b1}} << count_q)) == '0, clk_i, rst_ni)
   `PCP_ASSERT(flush_has_bits_a, !flush_q || (count_q != '0), clk_i, rst_ni)
-  `PCP_ASSERT(e_range_a, !id_valid || (job_e_i != '0 && 32'(job_e_i) <= (1 << job_n_log2_i)), clk_i, rst_ni)
+  `PCP_ASSERT(e_range_a, !id_valid || (job_e_i != '0 && 32'(job_e_i) <= (1 << job_n_log2_i)),
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(in_valid_known_a, in_valid_i, clk_i, rst_ni)
 
 endmodule

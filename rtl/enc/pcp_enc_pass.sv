@@ -57,7 +57,7 @@ module pcp_enc_pass
     lane_word_t folded_word;
 
     pcp_enc_stage #(
-      .SPAN_LOG2 (t)
+      .SPAN_LOG2(t)
     ) u_stage (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
@@ -99,6 +99,7 @@ module pcp_enc_pass
   assign word_o = word[XSTAGES];
 
   `PCP_ASSERT_KNOWN(step_known_a, step_i, clk_i, rst_ni)
-  `PCP_ASSERT(frame_fits_a, !(step_i && slot_i.valid) || (32'(slot_i.words_log2) <= XSTAGES), clk_i, rst_ni)
+  `PCP_ASSERT(frame_fits_a, !(step_i && slot_i.valid) || (32'(slot_i.words_log2) <= XSTAGES),
+              clk_i, rst_ni)
 
 endmodule

@@ -32,11 +32,11 @@ module pcp_enc_place
   output enc_report_t   report_o
 );
 
-  localparam int unsigned GROUP   = 8;
-  localparam int unsigned GROUPS  = LANES / GROUP;
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = LANES / GROUP;
   localparam int unsigned LOCAL_W = $clog2(GROUP);
-  localparam int unsigned GSUM_W  = $clog2(GROUP + 1);
-  localparam int unsigned SUB_W   = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
+  localparam int unsigned GSUM_W = $clog2(GROUP + 1);
+  localparam int unsigned SUB_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
 
   typedef struct packed {
     logic        sof;
@@ -319,9 +319,11 @@ module pcp_enc_place
 
   `PCP_ASSERT(dispatch_room_a, !dispatch_i || id_ready, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
-  `PCP_ASSERT(n_range_a, !id_valid || (32'(job_n_log2_i) >= N_MIN_LOG2 && 32'(words) <= FRAME_WORDS),
+  `PCP_ASSERT(n_range_a,
+              !id_valid || (32'(job_n_log2_i) >= N_MIN_LOG2 && 32'(words) <= FRAME_WORDS), clk_i,
+              rst_ni)
+  `PCP_ASSERT(k_range_a, !id_valid || (job_k_i != '0 && 32'(job_k_i) <= (1 << job_n_log2_i)),
               clk_i, rst_ni)
-  `PCP_ASSERT(k_range_a, !id_valid || (job_k_i != '0 && 32'(job_k_i) <= (1 << job_n_log2_i)), clk_i, rst_ni)
   `PCP_ASSERT(prefix_bound_a, !s3_valid_q || (32'(s3_clear_q) <= LANES), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(mask_valid_known_a, mask_valid_i, clk_i, rst_ni)
 

@@ -224,11 +224,14 @@ module pcp_enc_rd
   `PCP_ASSERT(one_transfer_a, !(req_pending_q && xfer_busy_q), clk_i, rst_ni)
   `PCP_ASSERT(cancel_held_a, (cancel_o && !(beat_take && beat_final)) |=> cancel_o, clk_i, rst_ni)
   `PCP_ASSERT(no_beat_while_idle_a, !beat_valid_i || xfer_busy_q, clk_i, rst_ni)
-  `PCP_ASSERT(no_extra_beat_a, !(beat_take && beat_data) || (sent_q != rec_head.beats), clk_i, rst_ni)
-  `PCP_ASSERT(ok_transfer_complete_a,
-              !(beat_take && beat_i.last && beat_i.status == ST_OK) || (sent_q + 1'b1 == rec_head.beats),
-              clk_i, rst_ni)
-  `PCP_ASSERT(ok_final_has_data_a, !(beat_valid_i && beat_i.last && beat_i.status == ST_OK) || (beat_i.bytes != '0),
+  `PCP_ASSERT(no_extra_beat_a, !(beat_take && beat_data) || (sent_q != rec_head.beats), clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    ok_transfer_complete_a,
+    !(beat_take && beat_i.last && beat_i.status == ST_OK) || (sent_q + 1'b1 == rec_head.beats),
+    clk_i, rst_ni)
+  `PCP_ASSERT(ok_final_has_data_a,
+              !(beat_valid_i && beat_i.last && beat_i.status == ST_OK) || (beat_i.bytes != '0),
               clk_i, rst_ni)
   `PCP_ASSERT(draining_is_transfer_a, !draining || xfer_busy_q, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, beat_valid_i, clk_i, rst_ni)

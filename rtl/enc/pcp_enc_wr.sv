@@ -145,8 +145,9 @@ module pcp_enc_wr
               !wr_done_valid_i || wr_done_status_i inside {ST_OK, ST_DMA_ERROR, ST_SG_ERROR},
               clk_i, rst_ni)
   `PCP_ASSERT(job_present_a, (state_q == WR_IDLE) || id_valid, clk_i, rst_ni)
-  `PCP_ASSERT(request_after_check_a, wb_start_valid_o |-> $past(state_q == WR_IDLE && !job_abort_i && !job_stop_i),
-              clk_i, rst_ni)
+  `PCP_ASSERT(request_after_check_a, wb_start_valid_o |-> $past
+                                     (state_q == WR_IDLE && !job_abort_i && !job_stop_i), clk_i,
+              rst_ni)
   `PCP_ASSERT_KNOWN(wr_done_valid_known_a, wr_done_valid_i, clk_i, rst_ni)
 
 endmodule

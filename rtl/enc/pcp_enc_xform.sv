@@ -19,14 +19,14 @@ module pcp_enc_xform
   output enc_xword_t   out_o
 );
 
-  localparam int unsigned OUT_DEPTH    = 4;
-  localparam int unsigned INFLIGHT_W   = $clog2(2 * PASS_LAT + OUT_DEPTH + 2);
-  localparam int unsigned REMAIN_W     = XSTAGES + 2;
-  localparam int unsigned MASK_DEPTH   = FRAME_WORDS;
-  localparam int unsigned MASK_PTR_W   = $clog2(MASK_DEPTH);
-  localparam int unsigned MASK_CNT_W   = $clog2(MASK_DEPTH + 1);
-  localparam int unsigned AHEAD_DEPTH   = 4;
-  localparam int unsigned AHEAD_CNT_W   = $clog2(AHEAD_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned INFLIGHT_W = $clog2(2 * PASS_LAT + OUT_DEPTH + 2);
+  localparam int unsigned REMAIN_W = XSTAGES + 2;
+  localparam int unsigned MASK_DEPTH = FRAME_WORDS;
+  localparam int unsigned MASK_PTR_W = $clog2(MASK_DEPTH);
+  localparam int unsigned MASK_CNT_W = $clog2(MASK_DEPTH + 1);
+  localparam int unsigned AHEAD_DEPTH = 4;
+  localparam int unsigned AHEAD_CNT_W = $clog2(AHEAD_DEPTH + 1);
 
   logic                   step;
   logic                   take;
@@ -248,17 +248,20 @@ module pcp_enc_xform
   `PCP_ASSERT(frame_contiguous_a, !(step && !in_valid_i) || boundary_q, clk_i, rst_ni)
   `PCP_ASSERT(sof_at_boundary_a, !take || (in_i.sof == boundary_q), clk_i, rst_ni)
   `PCP_ASSERT(admit_inside_frame_a, !(in_valid_i && !in_i.sof) || admit, clk_i, rst_ni)
-  `PCP_ASSERT(pad_only_long_a, !take || (in_stages == in_words_log2) || (32'(in_words_log2) >= PAD_LOG2),
-              clk_i, rst_ni)
+  `PCP_ASSERT(pad_only_long_a,
+              !take || (in_stages == in_words_log2) || (32'(in_words_log2) >= PAD_LOG2), clk_i,
+              rst_ni)
   `PCP_ASSERT(stages_range_a, !take || (32'(in_stages) <= XSTAGES), clk_i, rst_ni)
   `PCP_ASSERT(inflight_range_a, 32'(inflight_q) <= 2 * PASS_LAT, clk_i, rst_ni)
-  `PCP_ASSERT(out_needs_inflight_a, !(step && pass2_slot.valid) || (inflight_q != '0), clk_i, rst_ni)
+  `PCP_ASSERT(out_needs_inflight_a, !(step && pass2_slot.valid) || (inflight_q != '0), clk_i,
+              rst_ni)
   `PCP_ASSERT(mask_room_a, !take || (32'(mask_stored_q) < MASK_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT(mask_present_a, !ahead_pop || ahead_valid, clk_i, rst_ni)
   `PCP_ASSERT(ahead_room_a, !mask_rd_pending_q || ahead_ready, clk_i, rst_ni)
-  `PCP_ASSERT(out_order_a, !(step && pass2_slot.valid && !pass2_slot.sof) || (end_left_q != '0), clk_i, rst_ni)
-  `PCP_ASSERT(out_frame_whole_a, !(step && pass2_slot.valid && pass2_slot.sof) || (end_left_q == '0),
+  `PCP_ASSERT(out_order_a, !(step && pass2_slot.valid && !pass2_slot.sof) || (end_left_q != '0),
               clk_i, rst_ni)
+  `PCP_ASSERT(out_frame_whole_a,
+              !(step && pass2_slot.valid && pass2_slot.sof) || (end_left_q == '0), clk_i, rst_ni)
   `PCP_ASSERT(remain_stages_a, remain_stages_q == stages_for(remain_q), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(step_known_a, step, clk_i, rst_ni)
 

@@ -57,7 +57,7 @@ module pcp_chan_mem
 
   `PCP_ASSERT_KNOWN(wr_en_known_a, wr_en_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(rd_en_known_a, rd_en_i, clk_i, rst_ni)
-  `PCP_ASSERT(no_read_of_written_buffer_a, !(wr_en_i && rd_en_i && wr_buf_i == rd_buf_i),
-              clk_i, rst_ni)
+  `PCP_ASSERT(no_read_of_written_buffer_a, !(wr_en_i && rd_en_i && wr_buf_i == rd_buf_i), clk_i,
+              rst_ni)
 
 endmodule

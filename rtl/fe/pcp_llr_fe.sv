@@ -35,12 +35,12 @@ module pcp_llr_fe
   output logic [1:0][LANES-1:0][CH_W-1:0]     ch_rd_data_o
 );
 
-  localparam int unsigned CHUNK        = BEAT_BYTES;
-  localparam int unsigned CHUNK_LOG2   = $clog2(CHUNK);
-  localparam int unsigned GROUPS       = LANES / CHUNK;
-  localparam int unsigned GROUP_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1;
-  localparam int unsigned CHUNK_IDX_W  = N_MAX_LOG2 - CHUNK_LOG2;
-  localparam int unsigned POS_W        = N_MAX_LOG2 + 2;
+  localparam int unsigned CHUNK = BEAT_BYTES;
+  localparam int unsigned CHUNK_LOG2 = $clog2(CHUNK);
+  localparam int unsigned GROUPS = LANES / CHUNK;
+  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int unsigned CHUNK_IDX_W = N_MAX_LOG2 - CHUNK_LOG2;
+  localparam int unsigned POS_W = N_MAX_LOG2 + 2;
 
   if (LANES < CHUNK) begin : g_lanes_check
     $error("pcp_llr_fe needs at least 16 lanes");
@@ -324,7 +324,8 @@ module pcp_llr_fe
   `PCP_ASSERT(take_free_a, !take_buf || !owned_q[free_buf], clk_i, rst_ni)
   `PCP_ASSERT(write_owned_a, !wr_en_q || (owned_q[tok_q.buf_id] && tok_q.buf_valid), clk_i, rst_ni)
   `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16, clk_i, rst_ni)
-  `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i, rst_ni)
+  `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i,
+              rst_ni)
   `PCP_ASSERT(no_beat_after_last_a, !beat_take || !seen_last_q, clk_i, rst_ni)
   `PCP_ASSERT(out_buffer_a, !job_valid_o || job_o.status != ST_OK || job_o.buf_valid, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)

@@ -40,9 +40,9 @@ module pcp_prof
   output logic [LANES-1:0]       mask_rd_data_o
 );
 
-  localparam int unsigned WORD_IDX_W  = N_MAX_LOG2 - LANES_LOG2;
-  localparam int unsigned LEVELS      = N_MAX_LOG2 - LANES_LOG2;
-  localparam int unsigned WEIGHT_W    = N_MAX_LOG2 + 1;
+  localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2;
+  localparam int unsigned LEVELS = N_MAX_LOG2 - LANES_LOG2;
+  localparam int unsigned WEIGHT_W = N_MAX_LOG2 + 1;
   localparam int unsigned SLOT_WORD_W = $clog2(SLOT_REC_WORDS);
 
   typedef enum logic [2:0] {
@@ -371,8 +371,8 @@ module pcp_prof
       .rd_data_o (mask_data[s])
     );
 
-    `PCP_ASSERT(mask_port_conflict_a, !(walk_here && mask_rd_en_i && sel_slot == 2'(s)),
-                clk_i, rst_ni)
+    `PCP_ASSERT(mask_port_conflict_a, !(walk_here && mask_rd_en_i && sel_slot == 2'(s)), clk_i,
+                rst_ni)
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,8 +402,10 @@ module pcp_prof
   `PCP_ASSERT(take_limit_a, !take || taken_cnt_q < 3'(PROF_SLOTS), clk_i, rst_ni)
   `PCP_ASSERT(failed_unpinned_a, !job_valid_o || job_o.status == ST_OK || job_o.prof.pinned == '0,
               clk_i, rst_ni)
-  `PCP_ASSERT(ok_pinned_a, !job_valid_o || job_o.status != ST_OK ||
-              (job_o.prof.pinned != '0 && job_o.prof.count != '0), clk_i, rst_ni)
+  `PCP_ASSERT(
+    ok_pinned_a,
+    !job_valid_o || job_o.status != ST_OK || (job_o.prof.pinned != '0 && job_o.prof.count != '0),
+    clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(flush_known_a, flush_i, clk_i, rst_ni)
 

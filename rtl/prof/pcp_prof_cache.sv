@@ -250,8 +250,8 @@ module pcp_prof_cache
 
   for (genvar s = 0; s < PROF_SLOTS; s++) begin : g_slot_checks
     `PCP_ASSERT(pin_underflow_a,
-                (PIN_W'(pin_dec_release[s]) + PIN_W'(pin_dec_retire[s])) <= pins_q[s],
-                clk_i, rst_ni)
+                (PIN_W'(pin_dec_release[s]) + PIN_W'(pin_dec_retire[s])) <= pins_q[s], clk_i,
+                rst_ni)
     `PCP_ASSERT(pin_overflow_a, !pin_inc[s] || pins_q[s] <= PIN_W'(JOB_SLOTS), clk_i, rst_ni)
   end
 

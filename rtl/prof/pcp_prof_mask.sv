@@ -39,9 +39,9 @@ module pcp_prof_mask
 );
 
   localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / LANES;
-  localparam int unsigned WIB_W          = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
-  localparam int unsigned GROUPS         = LANES / 8;
-  localparam int unsigned CNT_W          = LANES_LOG2 + 1;
+  localparam int unsigned WIB_W = (WORDS_PER_BEAT > 1) ? $clog2(WORDS_PER_BEAT) : 1;
+  localparam int unsigned GROUPS = LANES / 8;
+  localparam int unsigned CNT_W = LANES_LOG2 + 1;
 
   if (LANES > AXI_DATA_W || LANES < 16) begin : g_lanes_check
     $error("pcp_prof_mask supports 16 to 128 lanes");
@@ -234,7 +234,7 @@ module pcp_prof_mask
   always_ff @(posedge clk_i) begin
     if (word_write) begin
       for (int g = 0; g < GROUPS; g++) begin
-        group_cnt_q[g] <= 4'($countones(~word_pad[g*8 +: 8]));
+        group_cnt_q[g] <= 4'($countones(~word_pad[g*8+:8]));
       end
     end
   end
@@ -260,10 +260,9 @@ module pcp_prof_mask
 
   `PCP_ASSERT_HANDSHAKE(req_hs_a, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
   `PCP_ASSERT(start_idle_a, !start_i || state_q == M_IDLE, clk_i, rst_ni)
-  `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16,
-              clk_i, rst_ni)
-  `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last,
-              clk_i, rst_ni)
+  `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16, clk_i, rst_ni)
+  `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i,
+              rst_ni)
   `PCP_ASSERT(no_extra_words_a, !word_write || word_cnt_q < words_total, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
 

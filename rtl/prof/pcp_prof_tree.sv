@@ -21,8 +21,8 @@ module pcp_prof_tree
 
   localparam int unsigned F_ALL0 = 0;
   localparam int unsigned F_ALL1 = 1;
-  localparam int unsigned F_REP  = 2;
-  localparam int unsigned F_SPC  = 3;
+  localparam int unsigned F_REP = 2;
+  localparam int unsigned F_SPC = 3;
 
   function automatic logic [3:0] merge(logic [3:0] left, logic [3:0] right);
     logic [3:0] flags;
@@ -73,7 +73,7 @@ module pcp_prof_tree
 
   // one code array per level, indexed by the node's position
   for (genvar l = 1; l <= LEVELS; l++) begin : g_level
-    localparam int unsigned NODES  = 1 << (LEVELS - l);
+    localparam int unsigned NODES = 1 << (LEVELS - l);
     localparam int unsigned NODE_W = (NODES > 1) ? $clog2(NODES) : 1;
 
     logic [NODES-1:0][REC_W-1:0] code_q;

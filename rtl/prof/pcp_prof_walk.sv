@@ -36,15 +36,15 @@ module pcp_prof_walk
   output logic [2:0]                  slots_used_o
 );
 
-  localparam int unsigned FIFO_DEPTH   = 4;
-  localparam int unsigned FIFO_CNT_W   = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned SLOT_WORD_W  = $clog2(SLOT_REC_WORDS);
-  localparam int unsigned FILL_W       = $clog2(REC_PER_WORD);
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SLOT_WORD_W = $clog2(SLOT_REC_WORDS);
+  localparam int unsigned FILL_W = $clog2(REC_PER_WORD);
 
   localparam int unsigned F_ALL0 = 0;
   localparam int unsigned F_ALL1 = 1;
-  localparam int unsigned F_REP  = 2;
-  localparam int unsigned F_SPC  = 3;
+  localparam int unsigned F_REP = 2;
+  localparam int unsigned F_SPC = 3;
 
   function automatic logic [3:0] merge(logic [3:0] left, logic [3:0] right);
     logic [3:0] flags;
@@ -350,17 +350,19 @@ module pcp_prof_walk
   assign need_slot_o  = ((state_q == W_WALK && word_ready) || (state_q == W_FLUSH && fill_q != '0))
                         && !slot_ready;
 
-  `PCP_ASSERT(fifo_no_overflow_a, !rd_pipe_q[RAM_RD_LAT-1] || fifo_in_ready || fifo_clear,
-              clk_i, rst_ni)
+  `PCP_ASSERT(fifo_no_overflow_a, !rd_pipe_q[RAM_RD_LAT-1] || fifo_in_ready || fifo_clear, clk_i,
+              rst_ni)
   `PCP_ASSERT(start_idle_a, !start_i || state_q == W_IDLE, clk_i, rst_ni)
   `PCP_ASSERT(leaf_aligned_a, !step || (pos_q & ((N_MAX_LOG2'(1) << leaf_level) - 1'b1)) == '0,
               clk_i, rst_ni)
-  `PCP_ASSERT(pos_in_range_a, !step || pos_next <= ((N_MAX_LOG2 + 1)'(1) << n_log2_q),
-              clk_i, rst_ni)
-  `PCP_ASSERT(records_fit_a, !rec_wr_en_o || rec_wr_word_o < REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1)
-              || rec_wr_word_o == REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1), clk_i, rst_ni)
-  `PCP_ASSERT(pop_in_order_a, !fifo_pop || !cur_valid_q || head_idx_q == cur_idx_q + 1'b1,
-              clk_i, rst_ni)
+  `PCP_ASSERT(pos_in_range_a, !step || pos_next <= ((N_MAX_LOG2 + 1)'(1) << n_log2_q), clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    records_fit_a,
+    !rec_wr_en_o || rec_wr_word_o < REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1) || rec_wr_word_o == REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1),
+    clk_i, rst_ni)
+  `PCP_ASSERT(pop_in_order_a, !fifo_pop || !cur_valid_q || head_idx_q == cur_idx_q + 1'b1, clk_i,
+              rst_ni)
   `PCP_ASSERT(head_not_past_a, !fifo_pop || head_idx_q <= want_idx, clk_i, rst_ni)
 
 endmodule

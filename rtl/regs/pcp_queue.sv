@@ -60,8 +60,8 @@ module pcp_queue
 );
 
   localparam int unsigned PREFETCH = 2;
-  localparam int unsigned CNT_W    = $clog2(JOB_SLOTS + 1);
-  localparam int unsigned FIFO_W   = $clog2(PREFETCH + 1);
+  localparam int unsigned CNT_W = $clog2(JOB_SLOTS + 1);
+  localparam int unsigned FIFO_W = $clog2(PREFETCH + 1);
 
   logic              push_valid;
   logic              push_encode;
@@ -283,17 +283,20 @@ module pcp_queue
   `PCP_ASSERT(enc_push_room_a, enc_push |-> enc_fifo_ready, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(dec_job_a, dec_job_valid_o, dec_job_ready_i, dec_job_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(enc_job_a, enc_job_valid_o, enc_job_ready_i, enc_job_o, clk_i, rst_ni)
-  `PCP_ASSERT(dec_done_order_a, dec_done_valid_i && dec_done_ready_o |->
-              (dec_done_i.job.id == dec_head_id) && (dec_done_i.job.ring_index == dec_head_index),
-              clk_i, rst_ni)
-  `PCP_ASSERT(enc_done_order_a, enc_done_valid_i && enc_done_ready_o |->
-              (enc_done_i.job.id == enc_head_id) && (enc_done_i.job.ring_index == enc_head_index),
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    dec_done_order_a,
+    dec_done_valid_i && dec_done_ready_o |-> (dec_done_i.job.id == dec_head_id) && (dec_done_i.job.ring_index == dec_head_index),
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    enc_done_order_a,
+    enc_done_valid_i && enc_done_ready_o |-> (enc_done_i.job.id == enc_head_id) && (enc_done_i.job.ring_index == enc_head_index),
+    clk_i, rst_ni)
   `PCP_ASSERT(dec_done_in_flight_a, dec_done_valid_i |-> dec_count != '0, clk_i, rst_ni)
   `PCP_ASSERT(enc_done_in_flight_a, enc_done_valid_i |-> enc_count != '0, clk_i, rst_ni)
   `PCP_ASSERT(retire_in_flight_a, retire_o.valid |-> $past(dec_free), clk_i, rst_ni)
-  `PCP_ASSERT(dispatch_in_flight_a, (dec_count >= CNT_W'(dec_fifo_count)) &&
-                                    (enc_count >= CNT_W'(enc_fifo_count)), clk_i, rst_ni)
+  `PCP_ASSERT(dispatch_in_flight_a,
+              (dec_count >= CNT_W'(dec_fifo_count)) && (enc_count >= CNT_W'(enc_fifo_count)),
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(dec_done_known_a, dec_done_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(enc_done_known_a, enc_done_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(dma_idle_known_a, dma_idle_i, clk_i, rst_ni)

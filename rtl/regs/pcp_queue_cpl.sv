@@ -220,18 +220,25 @@ module pcp_queue_cpl
   `PCP_ASSERT_HANDSHAKE(wr_beat_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(dec_done_a, dec_done_valid_i, dec_done_ready_o, dec_done_i, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(enc_done_a, enc_done_valid_i, enc_done_ready_o, enc_done_i, clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(wr_done_a, wr_done_valid_i, wr_done_ready_o, wr_done_status_i, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(wr_done_a, wr_done_valid_i, wr_done_ready_o, wr_done_status_i, clk_i,
+                        rst_ni)
   `PCP_ASSERT(one_take_a, !(take_dec && take_enc), clk_i, rst_ni)
-  `PCP_ASSERT(decode_first_a, dec_done_valid_i && enc_done_valid_i && !dec_wait_q && !enc_wait_q &&
-                              (state_q == CPL_IDLE) |-> take_dec, clk_i, rst_ni)
-  `PCP_ASSERT(no_overrun_a, wr_req_valid_o |-> (RING_IDX_W+1)'(fill) <
-                                              ((RING_IDX_W+1)'(1) << cfg_i.cpl_ring.size_log2),
-              clk_i, rst_ni)
-  `PCP_ASSERT(write_enabled_a, (state_q == CPL_WAIT) && (state_d == CPL_REQ) |-> cfg_i.cpl_en && !halt_q,
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    decode_first_a,
+    dec_done_valid_i && enc_done_valid_i && !dec_wait_q && !enc_wait_q && (state_q == CPL_IDLE) |-> take_dec,
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    no_overrun_a,
+    wr_req_valid_o |-> (RING_IDX_W + 1)'(fill) < ((RING_IDX_W + 1)'(1) << cfg_i.cpl_ring.size_log2),
+    clk_i, rst_ni)
+  `PCP_ASSERT(write_enabled_a,
+              (state_q == CPL_WAIT) && (state_d == CPL_REQ) |-> cfg_i.cpl_en && !halt_q, clk_i,
+              rst_ni)
   `PCP_ASSERT(done_unexpected_a, wr_done_valid_i |-> state_q == CPL_RESP, clk_i, rst_ni)
-  `PCP_ASSERT(record_reserved_a, record_q.reserved_14 == '0 && record_q.reserved_09 == '0 &&
-                                 record_q.reserved_flags == '0, clk_i, rst_ni)
+  `PCP_ASSERT(
+    record_reserved_a,
+    record_q.reserved_14 == '0 && record_q.reserved_09 == '0 && record_q.reserved_flags == '0,
+    clk_i, rst_ni)
   `PCP_ASSERT(retire_decode_only_a, retire_q.valid |-> !encode_q, clk_i, rst_ni)
   `PCP_ASSERT(retire_once_a, retire_q.valid |=> !retire_q.valid, clk_i, rst_ni)
 

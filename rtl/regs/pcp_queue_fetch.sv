@@ -36,10 +36,10 @@ module pcp_queue_fetch
   input  dma_rd_beat_t rd_beat_i
 );
 
-  localparam int unsigned RINGS           = 2;
-  localparam int unsigned DEC             = 0;
-  localparam int unsigned ENC             = 1;
-  localparam int unsigned DESC_BEATS      = DESC_BYTES / BEAT_BYTES;
+  localparam int unsigned RINGS = 2;
+  localparam int unsigned DEC = 0;
+  localparam int unsigned ENC = 1;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
 
   typedef logic [$clog2(DESC_BEATS)-1:0] beat_cnt_t;
@@ -213,13 +213,14 @@ module pcp_queue_fetch
   `PCP_ASSERT_HANDSHAKE(rd_beat_a, rd_beat_valid_i, rd_beat_ready_o, rd_beat_i, clk_i, rst_ni)
   `PCP_ASSERT(beat_in_transfer_a, rd_beat_valid_i |-> busy_q && !req_valid_q, clk_i, rst_ni)
   `PCP_ASSERT(full_beat_a, data_beat |-> rd_beat_i.bytes == 5'(BEAT_BYTES), clk_i, rst_ni)
-  `PCP_ASSERT(whole_descriptors_a, beat_hs && rd_beat_i.last && !read_error |-> desc_done,
-              clk_i, rst_ni)
+  `PCP_ASSERT(whole_descriptors_a, beat_hs && rd_beat_i.last && !read_error |-> desc_done, clk_i,
+              rst_ni)
   `PCP_ASSERT(push_room_a, push_valid_o |-> room[ring_q] != 2'd0, clk_i, rst_ni)
   `PCP_ASSERT(error_beat_empty_a, read_error |-> rd_beat_i.bytes == '0, clk_i, rst_ni)
-  `PCP_ASSERT(request_len_a, rd_req_valid_o |-> (rd_req_o.len == 32'(DESC_BYTES)) ||
-                                                 (rd_req_o.len == 32'(2 * DESC_BYTES)),
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    request_len_a,
+    rd_req_valid_o |-> (rd_req_o.len == 32'(DESC_BYTES)) || (rd_req_o.len == 32'(2 * DESC_BYTES)),
+    clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -95,10 +95,11 @@ module pcp_queue_track
   // assertions
   `PCP_ASSERT(count_range_a, count_q <= CNT_W'(JOB_SLOTS), clk_i, rst_ni)
   `PCP_ASSERT(alloc_room_a, alloc_i |-> count_q < CNT_W'(JOB_SLOTS) || free_i, clk_i, rst_ni)
-  `PCP_ASSERT(alloc_free_slot_a, alloc_i |-> !valid_q[alloc_ptr_q] || (free_i && head_ptr_q == alloc_ptr_q),
-              clk_i, rst_ni)
-  `PCP_ASSERT(free_in_flight_a, free_i |-> valid_q[head_ptr_q] && closed_q[head_ptr_q],
-              clk_i, rst_ni)
+  `PCP_ASSERT(alloc_free_slot_a,
+              alloc_i |-> !valid_q[alloc_ptr_q] || (free_i && head_ptr_q == alloc_ptr_q), clk_i,
+              rst_ni)
+  `PCP_ASSERT(free_in_flight_a, free_i |-> valid_q[head_ptr_q] && closed_q[head_ptr_q], clk_i,
+              rst_ni)
   `PCP_ASSERT(close_in_flight_a, close_i |-> valid_q[head_ptr_q], clk_i, rst_ni)
   `PCP_ASSERT(wb_start_in_flight_a, wb_start_valid_i |-> valid_q[wb_start_id_i], clk_i, rst_ni)
   `PCP_ASSERT(abort_in_flight_a, (abort_q & ~valid_q) == '0, clk_i, rst_ni)

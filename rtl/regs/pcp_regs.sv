@@ -42,35 +42,35 @@ module pcp_regs
   typedef logic [AXIL_ADDR_W-3:0] word_addr_t;
 
   // word offsets
-  localparam word_addr_t OFS_ID            = word_addr_t'(12'h000 >> 2);
-  localparam word_addr_t OFS_VERSION       = word_addr_t'(12'h004 >> 2);
-  localparam word_addr_t OFS_CAP           = word_addr_t'(12'h008 >> 2);
-  localparam word_addr_t OFS_CTRL          = word_addr_t'(12'h010 >> 2);
-  localparam word_addr_t OFS_CMD           = word_addr_t'(12'h014 >> 2);
-  localparam word_addr_t OFS_STATUS        = word_addr_t'(12'h018 >> 2);
-  localparam word_addr_t OFS_DEC_ABORT     = word_addr_t'(12'h020 >> 2);
-  localparam word_addr_t OFS_ENC_ABORT     = word_addr_t'(12'h024 >> 2);
-  localparam word_addr_t OFS_IRQ_STATUS    = word_addr_t'(12'h030 >> 2);
-  localparam word_addr_t OFS_IRQ_ENABLE    = word_addr_t'(12'h034 >> 2);
-  localparam word_addr_t OFS_DEC_BASE_LO   = word_addr_t'(12'h040 >> 2);
-  localparam word_addr_t OFS_DEC_BASE_HI   = word_addr_t'(12'h044 >> 2);
+  localparam word_addr_t OFS_ID = word_addr_t'(12'h000 >> 2);
+  localparam word_addr_t OFS_VERSION = word_addr_t'(12'h004 >> 2);
+  localparam word_addr_t OFS_CAP = word_addr_t'(12'h008 >> 2);
+  localparam word_addr_t OFS_CTRL = word_addr_t'(12'h010 >> 2);
+  localparam word_addr_t OFS_CMD = word_addr_t'(12'h014 >> 2);
+  localparam word_addr_t OFS_STATUS = word_addr_t'(12'h018 >> 2);
+  localparam word_addr_t OFS_DEC_ABORT = word_addr_t'(12'h020 >> 2);
+  localparam word_addr_t OFS_ENC_ABORT = word_addr_t'(12'h024 >> 2);
+  localparam word_addr_t OFS_IRQ_STATUS = word_addr_t'(12'h030 >> 2);
+  localparam word_addr_t OFS_IRQ_ENABLE = word_addr_t'(12'h034 >> 2);
+  localparam word_addr_t OFS_DEC_BASE_LO = word_addr_t'(12'h040 >> 2);
+  localparam word_addr_t OFS_DEC_BASE_HI = word_addr_t'(12'h044 >> 2);
   localparam word_addr_t OFS_DEC_SIZE_LOG2 = word_addr_t'(12'h048 >> 2);
-  localparam word_addr_t OFS_DEC_PROD      = word_addr_t'(12'h04C >> 2);
-  localparam word_addr_t OFS_DEC_CONS      = word_addr_t'(12'h050 >> 2);
-  localparam word_addr_t OFS_ENC_BASE_LO   = word_addr_t'(12'h060 >> 2);
-  localparam word_addr_t OFS_ENC_BASE_HI   = word_addr_t'(12'h064 >> 2);
+  localparam word_addr_t OFS_DEC_PROD = word_addr_t'(12'h04C >> 2);
+  localparam word_addr_t OFS_DEC_CONS = word_addr_t'(12'h050 >> 2);
+  localparam word_addr_t OFS_ENC_BASE_LO = word_addr_t'(12'h060 >> 2);
+  localparam word_addr_t OFS_ENC_BASE_HI = word_addr_t'(12'h064 >> 2);
   localparam word_addr_t OFS_ENC_SIZE_LOG2 = word_addr_t'(12'h068 >> 2);
-  localparam word_addr_t OFS_ENC_PROD      = word_addr_t'(12'h06C >> 2);
-  localparam word_addr_t OFS_ENC_CONS      = word_addr_t'(12'h070 >> 2);
-  localparam word_addr_t OFS_CPL_BASE_LO   = word_addr_t'(12'h080 >> 2);
-  localparam word_addr_t OFS_CPL_BASE_HI   = word_addr_t'(12'h084 >> 2);
+  localparam word_addr_t OFS_ENC_PROD = word_addr_t'(12'h06C >> 2);
+  localparam word_addr_t OFS_ENC_CONS = word_addr_t'(12'h070 >> 2);
+  localparam word_addr_t OFS_CPL_BASE_LO = word_addr_t'(12'h080 >> 2);
+  localparam word_addr_t OFS_CPL_BASE_HI = word_addr_t'(12'h084 >> 2);
   localparam word_addr_t OFS_CPL_SIZE_LOG2 = word_addr_t'(12'h088 >> 2);
-  localparam word_addr_t OFS_CPL_PROD      = word_addr_t'(12'h08C >> 2);
-  localparam word_addr_t OFS_CPL_CONS      = word_addr_t'(12'h090 >> 2);
+  localparam word_addr_t OFS_CPL_PROD = word_addr_t'(12'h08C >> 2);
+  localparam word_addr_t OFS_CPL_CONS = word_addr_t'(12'h090 >> 2);
 
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
-  localparam int unsigned CPL_ALIGN_LOG2  = $clog2(CPL_BYTES);
-  localparam int unsigned L_MAX_LOG2      = $clog2(L_MAX);
+  localparam int unsigned CPL_ALIGN_LOG2 = $clog2(CPL_BYTES);
+  localparam int unsigned L_MAX_LOG2 = $clog2(L_MAX);
 
   localparam word_t CAP_VALUE = word_t'({
     14'd0,
@@ -82,7 +82,8 @@ module pcp_regs
   });
 
   // byte strobe merge
-  function automatic word_t merge(input word_t old_value, input word_t data, input logic [3:0] strb);
+  function automatic word_t merge(input word_t old_value, input word_t data,
+                                  input logic [3:0] strb);
     word_t result;
     for (int b = 0; b < 4; b++) begin
       result[8*b+:8] = strb[b] ? data[8*b+:8] : old_value[8*b+:8];
@@ -91,7 +92,7 @@ module pcp_regs
   endfunction
 
   function automatic ring_log2_t clamp_log2(input word_t value);
-    return (value > word_t'(2**RING_LOG2_W - 1)) ? '1 : ring_log2_t'(value);
+    return (value > word_t'(2 ** RING_LOG2_W - 1)) ? '1 : ring_log2_t'(value);
   endfunction
 
   // axi4-lite handshake state
@@ -380,10 +381,12 @@ module pcp_regs
   `PCP_ASSERT(one_write_a, b_q |-> !aw_q && !w_q, clk_i, rst_ni)
   `PCP_ASSERT(one_pulse_a, $onehot0({profile_flush_q, dec_abort_q.valid, enc_abort_q.valid,
                                      |irq_clear_q}), clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(axil_aw_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i, clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(axil_w_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i},
-                        clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(axil_ar_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(axil_aw_a, s_axil_awvalid_i, s_axil_awready_o, s_axil_awaddr_i, clk_i,
+                        rst_ni)
+  `PCP_ASSERT_HANDSHAKE(axil_w_a, s_axil_wvalid_i, s_axil_wready_o, {s_axil_wdata_i, s_axil_wstrb_i
+                        }, clk_i, rst_ni)
+  `PCP_ASSERT_HANDSHAKE(axil_ar_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i, clk_i,
+                        rst_ni)
   `PCP_ASSERT_KNOWN(aw_known_a, s_axil_awvalid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(w_known_a, s_axil_wvalid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(ar_known_a, s_axil_arvalid_i, clk_i, rst_ni)

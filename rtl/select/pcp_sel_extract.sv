@@ -22,11 +22,11 @@ module pcp_sel_extract
   output logic [CNT_W-1:0]  count_o
 );
 
-  localparam int unsigned GROUP  = 8;
+  localparam int unsigned GROUP = 8;
   localparam int unsigned GROUPS = LANES / GROUP;
   localparam int unsigned LOCAL_W = $clog2(GROUP);
   localparam int unsigned TOTAL_W = $clog2(GROUP + 1);
-  localparam int unsigned SPLIT  = LANES_LOG2 / 2;
+  localparam int unsigned SPLIT = LANES_LOG2 / 2;
   localparam int unsigned STAGES = 5;
 
   typedef struct packed {

@@ -214,8 +214,9 @@ module pcp_sel_wb
   `PCP_ASSERT(beat_fifo_room_a, !rd_pipe_q[RAM_RD_LAT-1] || fifo_in_ready, clk_i, rst_ni)
   `PCP_ASSERT(done_when_waiting_a, !wr_done_valid_i || state_q == B_WAIT, clk_i, rst_ni)
   `PCP_ASSERT(beats_only_in_data_a, !wr_beat_valid_o || state_q == B_DATA, clk_i, rst_ni)
-  `PCP_ASSERT(beats_range_a, state_q != B_DATA || (beats != '0 &&
-              beats <= (LINE_ADDR_W + 1)'(1 << LINE_ADDR_W)), clk_i, rst_ni)
+  `PCP_ASSERT(beats_range_a,
+              state_q != B_DATA || (beats != '0 && beats <= (LINE_ADDR_W + 1)'(1 << LINE_ADDR_W)),
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(done_valid_known_a, wr_done_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -43,15 +43,15 @@ module pcp_select
   input  status_e                wr_done_status_i
 );
 
-  localparam int unsigned CNT_W       = LANES_LOG2 + 1;
-  localparam int unsigned WORD_IDX_W  = N_MAX_LOG2 - LANES_LOG2;
-  localparam int unsigned LINE_WORDS  = AXI_DATA_W / LANES;
-  localparam int unsigned LW_W        = (LINE_WORDS > 1) ? $clog2(LINE_WORDS) : 1;
+  localparam int unsigned CNT_W = LANES_LOG2 + 1;
+  localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2;
+  localparam int unsigned LINE_WORDS = AXI_DATA_W / LANES;
+  localparam int unsigned LW_W = (LINE_WORDS > 1) ? $clog2(LINE_WORDS) : 1;
   localparam int unsigned LINE_ADDR_W = N_MAX_LOG2 - $clog2(AXI_DATA_W);
-  localparam int unsigned LINES       = 1 << LINE_ADDR_W;
+  localparam int unsigned LINES = 1 << LINE_ADDR_W;
   localparam int unsigned EXTRACT_LAT = 5;
-  localparam int unsigned FIFO_DEPTH  = CW_RD_LAT + EXTRACT_LAT + 2;
-  localparam int unsigned FIFO_CNT_W  = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_DEPTH = CW_RD_LAT + EXTRACT_LAT + 2;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
   if (LANES > AXI_DATA_W || LANES < 16) begin : g_lanes_check
     $error("pcp_select supports 16 to 128 lanes");
@@ -247,7 +247,7 @@ module pcp_select
   );
 
   pcp_crc_par #(
-    .WIDTH (LANES)
+    .WIDTH(LANES)
   ) u_crc (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
