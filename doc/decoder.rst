@@ -203,8 +203,10 @@ the pair (``PROFILE_ID``, ``N_LOG2``).
 A lookup that hits pins the profile's slots and skips the mask read and the
 compile. A lookup that misses reads the mask, classifies the tree, and writes
 the records into slots taken from the unpinned ones. A slot that holds no
-valid profile is taken first, otherwise the least recently used one, and a
-hit refreshes every slot of its profile. Taking a slot that belongs to another profile invalidates that whole
+valid profile is taken first, otherwise the least recently used one. A hit
+refreshes every slot of its profile, a slot taken by a compile becomes the
+most recently used one, and a lookup whose K differs refreshes nothing.
+Taking a slot that belongs to another profile invalidates that whole
 profile. If too few unpinned slots exist, the compile waits until a job
 retires. A profile's tag becomes valid only after its last record and its
 last mask word have been written, so an error or abort during the compile

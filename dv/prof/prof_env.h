@@ -318,6 +318,7 @@ class ProfEnv {
   }
 
   bool idle() const { return in_queue_.empty() && out_pending_.empty(); }
+  bool queued() const { return !in_queue_.empty(); }
 
   void step() {
     Vpcp_prof* t = top_.get();

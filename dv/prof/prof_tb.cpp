@@ -290,6 +290,22 @@ PCP_TEST(multi_slot) {
   }
 }
 
+// every leaf of length 2, so the profile has N - 1 records and fills the last slot
+PCP_TEST(most_records) {
+  Bench b;
+  for (uint8_t first : {0, 1}) {
+    std::vector<uint8_t> m(size_t(1) << kNMaxLog2);
+    for (size_t i = 0; i < m.size(); i++) m[i] = uint8_t((i & 1) ^ first);
+    Profile p(kNMaxLog2, m);
+    PCP_CHECK_EQ(p.records.size(), m.size() - 1, "records");
+    b.run(p, 200 + first);
+    b.retire_all();
+    b.run(p, 200 + first);
+    check(!b.held.back()->read_mask, "largest profile was not kept");
+    b.retire_all();
+  }
+}
+
 // cache behaviour
 
 PCP_TEST(hit_and_lru) {
@@ -537,6 +553,90 @@ PCP_TEST(abort_before_lookup) { abort_case(0); }
 PCP_TEST(abort_during_mask_read) { abort_case(1); }
 PCP_TEST(abort_during_walk) { abort_case(2); }
 
+// an abort at every cycle of a compile: the job either ends ABORTED and leaves no profile, or
+// passes OK with its profile kept
+PCP_TEST(abort_sweep) {
+  Bench b;
+  auto& rng = b.env.rng();
+  int aborted = 0;
+  int passed = 0;
+  for (int n : {5, 7}) {
+    Profile p(n, tree_mask(rng, n, 10));
+    for (int offset = 0; offset < 160; offset += (n == 5 ? 1 : 3)) {
+      Job jobs[2];
+      for (Job& job : jobs) {
+        job.profile = &p;
+        job.mask_addr = b.place(p);
+        job.token = make_token(rng, 4, unsigned(40 + n), n, unsigned(p.weight), job.mask_addr);
+        job.expect.reads_mask = true;
+      }
+      b.env.send(&jobs[0]);
+      uint64_t limit = b.env.cycle() + kJobLimit;
+      while (b.env.queued() && b.env.cycle() < limit) b.env.step();
+      for (int i = 0; i < offset && !jobs[0].done; i++) b.env.step();
+      b.env.abort_bits = 1u << 4;
+      b.env.drain(kJobLimit, "abort sweep");
+      b.env.abort_bits = 0;
+      b.env.run(2);
+      bool ok = jobs[0].out.v[F_STATUS] == ST_OK;
+      aborted += !ok;
+      passed += ok;
+      jobs[0].expect.status = unsigned(jobs[0].out.v[F_STATUS]);
+      if (!ok) {
+        // an abort seen at the lookup reads no mask
+        PCP_CHECK_EQ(jobs[0].out.v[F_STATUS], ST_ABORTED, "aborted status");
+        jobs[0].expect.reads_mask = jobs[0].read_mask;
+      }
+      b.verify(jobs[0], ok);
+      b.env.retire(unsigned(jobs[0].out.v[F_PINNED]));
+
+      // the next lookup hits exactly when the aborted compile still passed
+      jobs[1].expect.reads_mask = !ok;
+      b.env.send(&jobs[1]);
+      b.env.drain(kJobLimit, "lookup after the abort sweep");
+      b.verify(jobs[1]);
+      b.env.retire(unsigned(jobs[1].out.v[F_PINNED]));
+      b.env.flush_pulse();
+      b.env.run(3);
+    }
+  }
+  check(aborted > 20 && passed > 20, "%d jobs aborted, %d passed", aborted, passed);
+}
+
+// a flush at every cycle from the lookup on: the job keeps its own profile, and the next
+// lookup misses
+PCP_TEST(flush_sweep) {
+  Bench b;
+  auto& rng = b.env.rng();
+  for (int n : {5, 7}) {
+    Profile p(n, tree_mask(rng, n, 10));
+    for (int offset = 0; offset < 160; offset += (n == 5 ? 1 : 3)) {
+      Job jobs[2];
+      for (Job& job : jobs) {
+        job.profile = &p;
+        job.mask_addr = b.place(p);
+        job.token = make_token(rng, b.next_id++, unsigned(50 + n), n, unsigned(p.weight), job.mask_addr);
+        job.expect.reads_mask = true;
+      }
+      b.env.send(&jobs[0]);
+      uint64_t limit = b.env.cycle() + kJobLimit;
+      while (b.env.queued() && b.env.cycle() < limit) b.env.step();
+      for (int i = 0; i < offset; i++) b.env.step();
+      b.env.flush_pulse();
+      b.env.drain(kJobLimit, "flush sweep");
+      b.env.run(2);
+      b.verify(jobs[0]);
+      b.env.retire(unsigned(jobs[0].out.v[F_PINNED]));
+      b.env.send(&jobs[1]);
+      b.env.drain(kJobLimit, "lookup after the flush sweep");
+      b.verify(jobs[1]);
+      b.env.retire(unsigned(jobs[1].out.v[F_PINNED]));
+      b.env.flush_pulse();
+      b.env.run(3);
+    }
+  }
+}
+
 PCP_TEST(abort_waiting_for_slot) {
   Bench b;
   auto& rng = b.env.rng();
@@ -564,6 +664,75 @@ PCP_TEST(abort_waiting_for_slot) {
   }
   b.retire_all();
 }
+
+// one lookup outside the cache model, checked for a hit or a miss and retired
+void lookup(Bench& b, const Profile& p, int pid, bool hit, const char* what) {
+  Job job;
+  job.profile = &p;
+  job.mask_addr = b.place(p);
+  job.token = make_token(b.env.rng(), b.next_id++, unsigned(pid), p.n_log2, unsigned(p.weight), job.mask_addr);
+  job.expect.reads_mask = !hit;
+  b.env.send(&job);
+  b.env.drain(kJobLimit, what);
+  check(job.read_mask == !hit, "%s: lookup %s", what, job.read_mask ? "missed" : "hit");
+  b.verify(job);
+  b.env.retire(unsigned(job.out.v[F_PINNED]));
+  b.env.run(2);
+}
+
+// a two-slot compile that has walked into its second slot while every other slot is pinned,
+// then is aborted, flushed or let go by a retire
+void second_slot_wait(int what) {
+  Bench b;
+  auto& rng = b.env.rng();
+  if (kNMaxLog2 < 15) {
+    Profile p(kNMaxLog2, random_mask(rng, kNMaxLog2, 50));
+    b.run(p, 100);
+    b.retire_all();
+    return;
+  }
+  std::vector<Profile> small;
+  for (int i = 0; i < 4; i++) small.emplace_back(8, random_mask(rng, 8, 50));
+  for (int i = 0; i < 4; i++) b.run(small[i], i);
+  b.retire_oldest();
+  Profile big(kNMaxLog2, slot_mask(rng, 2));
+  auto job = std::make_unique<Job>();
+  job->profile = &big;
+  job->mask_addr = b.place(big);
+  job->token = make_token(rng, 7, 9, kNMaxLog2, unsigned(big.weight), job->mask_addr);
+  b.env.send(job.get());
+  b.env.run(uint64_t(big.records.size()) + 3000);
+  check(!job->done, "two-slot compile ended with one slot free");
+  if (what == 0) {
+    b.env.abort_bits = 1u << 7;
+    b.env.drain(kJobLimit, "abort in the second slot");
+    PCP_CHECK_EQ(job->out.v[F_STATUS], ST_ABORTED, "status");
+    check(job->out.v[F_PINNED] == 0, "aborted compile holds slots");
+    b.env.abort_bits = 0;
+    b.env.run(2);
+    b.retire_all();
+    for (int i = 1; i < 4; i++) lookup(b, small[i], i, true, "profile beside an aborted compile");
+    return;
+  }
+  if (what == 1) b.env.flush_pulse();
+  b.env.run(3);
+  unsigned first = unsigned(b.held.front()->out.v[F_PINNED]);
+  b.retire_oldest();
+  b.env.drain(kJobLimit, "compile after a retire");
+  PCP_CHECK_EQ(job->out.v[F_STATUS], ST_OK, "status");
+  PCP_CHECK_EQ(job->out.v[F_COUNT], 2, "slots");
+  check((job->out.v[F_PINNED] & first) == first, "second slot %llx is not the retired %x",
+        (unsigned long long)job->out.v[F_PINNED], first);
+  b.env.check_profile(big, job->out, "two-slot profile");
+  b.env.retire(unsigned(job->out.v[F_PINNED]));
+  b.env.run(2);
+  b.retire_all();
+  lookup(b, big, 9, what != 1, "two-slot profile after its compile");
+}
+
+PCP_TEST(abort_in_second_slot) { second_slot_wait(0); }
+PCP_TEST(flush_in_second_slot) { second_slot_wait(1); }
+PCP_TEST(retire_frees_second_slot) { second_slot_wait(2); }
 
 // the sequencer and selector ports read a held profile while the next one compiles
 PCP_TEST(reads_during_compile) {

@@ -2,6 +2,7 @@
 
 module pcp_prof
   import pcp_pkg::*;
+  import pcp_prof_pkg::*;
 (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -84,9 +85,7 @@ module pcp_prof
   logic                       mask_wr_en;
   logic [WORD_IDX_W-1:0]      mask_wr_word;
   logic [LANES-1:0]           mask_wr_data;
-  logic                       tree_word_valid;
-  logic [WORD_IDX_W-1:0]      tree_word_idx;
-  logic [3:0]                 tree_word_flags;
+  node_flags_t                mask_wr_flags;
   logic                       mask_done;
   status_e                    mask_status;
   logic [WEIGHT_W-1:0]        mask_weight;
@@ -147,12 +146,10 @@ module pcp_prof
     .rd_beat_valid_i (rd_beat_valid_i),
     .rd_beat_ready_o (rd_beat_ready_o),
     .rd_beat_i       (rd_beat_i),
-    .wr_en_o         (mask_wr_en),
-    .wr_word_o       (mask_wr_word),
-    .wr_data_o       (mask_wr_data),
-    .word_valid_o    (tree_word_valid),
-    .word_idx_o      (tree_word_idx),
-    .word_flags_o    (tree_word_flags),
+    .word_valid_o    (mask_wr_en),
+    .word_idx_o      (mask_wr_word),
+    .word_o          (mask_wr_data),
+    .word_flags_o    (mask_wr_flags),
     .done_o          (mask_done),
     .status_o        (mask_status),
     .weight_o        (mask_weight)
@@ -161,9 +158,9 @@ module pcp_prof
   pcp_prof_tree u_tree (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .word_valid_i (tree_word_valid),
-    .word_idx_i   (tree_word_idx),
-    .word_flags_i (tree_word_flags),
+    .word_valid_i (mask_wr_en),
+    .word_idx_i   (mask_wr_word),
+    .word_flags_i (mask_wr_flags),
     .pos_i        (walk_pos),
     .code_o       (tree_code)
   );

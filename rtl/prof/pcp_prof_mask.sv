@@ -2,6 +2,7 @@
 
 module pcp_prof_mask
   import pcp_pkg::*;
+  import pcp_prof_pkg::*;
 #(
   localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2,
   localparam int unsigned WEIGHT_W   = N_MAX_LOG2 + 1
@@ -23,15 +24,11 @@ module pcp_prof_mask
   output logic                  rd_beat_ready_o,
   input  dma_rd_beat_t          rd_beat_i,
 
-  // mask words, bits above N set
-  output logic                  wr_en_o,
-  output logic [WORD_IDX_W-1:0] wr_word_o,
-  output logic [LANES-1:0]      wr_data_o,
-
-  // word classes for the upper tree
+  // mask words in order, bits above N set, with their classes for the upper tree
   output logic                  word_valid_o,
   output logic [WORD_IDX_W-1:0] word_idx_o,
-  output logic [3:0]            word_flags_o,
+  output logic [LANES-1:0]      word_o,
+  output node_flags_t           word_flags_o,
 
   output logic                  done_o,
   output status_e               status_o,
@@ -192,30 +189,37 @@ module pcp_prof_mask
   assign status_o = status_q;
 
   // mask ram write
-  logic word_write;
+  logic                  word_write;
+  logic                  word_valid_q;
+  logic [WORD_IDX_W-1:0] word_idx_q;
+  logic [LANES-1:0]      word_q;
+  node_flags_t           word_flags_q;
+
   assign word_write = emit && !abort_i && !killed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_en_o      <= 1'b0;
-      word_valid_o <= 1'b0;
+      word_valid_q <= 1'b0;
     end else begin
-      wr_en_o      <= word_write;
-      word_valid_o <= word_write;
+      word_valid_q <= word_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (word_write) begin
-      wr_word_o       <= WORD_IDX_W'(word_cnt_q);
-      wr_data_o       <= word_pad;
-      word_idx_o      <= WORD_IDX_W'(word_cnt_q);
-      word_flags_o[0] <= &word_pad;
-      word_flags_o[1] <= ~|word_pad;
-      word_flags_o[2] <= !word_pad[LANES-1] && (&word_pad[LANES-2:0]);
-      word_flags_o[3] <= word_pad[0] && !(|word_pad[LANES-1:1]);
+      word_idx_q      <= WORD_IDX_W'(word_cnt_q);
+      word_q          <= word_pad;
+      word_flags_q.all_frozen <= &word_pad;
+      word_flags_q.all_info   <= ~|word_pad;
+      word_flags_q.rep        <= !word_pad[LANES-1] && (&word_pad[LANES-2:0]);
+      word_flags_q.spc        <= word_pad[0] && !(|word_pad[LANES-1:1]);
     end
   end
+
+  assign word_valid_o = word_valid_q;
+  assign word_idx_o   = word_idx_q;
+  assign word_o       = word_q;
+  assign word_flags_o = word_flags_q;
 
   // clear-bit count, two pipeline stages
   logic [GROUPS-1:0][3:0] group_cnt_q;
@@ -264,6 +268,8 @@ module pcp_prof_mask
   `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i,
               rst_ni)
   `PCP_ASSERT(no_extra_words_a, !word_write || word_cnt_q < words_total, clk_i, rst_ni)
+  `PCP_ASSERT(cancel_held_a, (rd_cancel_o && !(beat_take && rd_beat_i.last)) |=> rd_cancel_o,
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
 
 endmodule

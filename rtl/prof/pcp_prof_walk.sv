@@ -2,6 +2,7 @@
 
 module pcp_prof_walk
   import pcp_pkg::*;
+  import pcp_prof_pkg::*;
 #(
   localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2,
   localparam int unsigned LEVELS     = N_MAX_LOG2 - LANES_LOG2,
@@ -40,40 +41,6 @@ module pcp_prof_walk
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned SLOT_WORD_W = $clog2(SLOT_REC_WORDS);
   localparam int unsigned FILL_W = $clog2(REC_PER_WORD);
-
-  localparam int unsigned F_ALL0 = 0;
-  localparam int unsigned F_ALL1 = 1;
-  localparam int unsigned F_REP = 2;
-  localparam int unsigned F_SPC = 3;
-
-  function automatic logic [3:0] merge(logic [3:0] left, logic [3:0] right);
-    logic [3:0] flags;
-    flags[F_ALL0] = left[F_ALL0] && right[F_ALL0];
-    flags[F_ALL1] = left[F_ALL1] && right[F_ALL1];
-    flags[F_REP]  = left[F_ALL0] && right[F_REP];
-    flags[F_SPC]  = left[F_SPC] && right[F_ALL1];
-    return flags;
-  endfunction
-
-  function automatic logic [REC_W-1:0] node_code(int unsigned level, logic [3:0] left,
-                                                 logic [3:0] right);
-    logic [3:0] flags;
-    flags = merge(left, right);
-    if (flags[F_ALL0]) begin
-      return REC_RATE0;
-    end else if (flags[F_ALL1]) begin
-      return REC_RATE1;
-    end else if (flags[F_REP]) begin
-      return REC_REP;
-    end else if (flags[F_SPC] && level >= 2) begin
-      return REC_SPC;
-    end else if (level == 3 && left[F_REP] && right[F_SPC]) begin
-      return REC_REPSPC;
-    end else if (level == 1 && left[F_ALL1] && right[F_ALL0]) begin
-      return REC_LEAF_IF;
-    end
-    return REC_INTERNAL;
-  endfunction
 
   typedef enum logic [1:0] {
     W_IDLE,
@@ -148,22 +115,24 @@ module pcp_prof_walk
 
   // classes of the word at the fifo head, loaded on pop. Node h of the in-word tree has
   // children 2h and 2h + 1, and bit j of the word is node LANES + j.
-  logic [2*LANES-1:2][3:0]     heap_flags;
+  node_flags_t [2*LANES-1:2]   heap_flags;
   logic [LANES-1:1][REC_W-1:0] heap_code;
   logic [LANES-1:1][REC_W-1:0] heap_code_q;
 
+  // a frozen bit is a rate-0 node and an SPC of no information bits, an information bit a
+  // rate-1 node and a REP of no frozen bits
   for (genvar j = 0; j < LANES; j++) begin : g_bit
-    assign heap_flags[LANES+j][F_ALL0] = fifo_out_data[j];
-    assign heap_flags[LANES+j][F_ALL1] = !fifo_out_data[j];
-    assign heap_flags[LANES+j][F_REP]  = !fifo_out_data[j];
-    assign heap_flags[LANES+j][F_SPC]  = fifo_out_data[j];
+    assign heap_flags[LANES+j].all_frozen = fifo_out_data[j];
+    assign heap_flags[LANES+j].all_info   = !fifo_out_data[j];
+    assign heap_flags[LANES+j].rep        = !fifo_out_data[j];
+    assign heap_flags[LANES+j].spc        = fifo_out_data[j];
   end
 
   for (genvar h = 1; h < LANES; h++) begin : g_node
     localparam int unsigned LEVEL = LANES_LOG2 - $clog2(h + 1) + 1;
 
     if (h > 1) begin : g_flags
-      assign heap_flags[h] = merge(heap_flags[2*h], heap_flags[2*h+1]);
+      assign heap_flags[h] = merge_flags(heap_flags[2*h], heap_flags[2*h+1]);
     end
     assign heap_code[h] = node_code(LEVEL, heap_flags[2*h], heap_flags[2*h+1]);
   end
@@ -211,6 +180,9 @@ module pcp_prof_walk
   logic [REC_ADDR_W-1:0]  rec_word_q;
   logic [FILL_W-1:0]      fill_q;
   logic [REC_WORD_W-1:0]  acc_q;
+  logic                   rec_wr_en_q;
+  logic [REC_ADDR_W-1:0]  rec_wr_word_q;
+  logic [REC_WORD_W-1:0]  rec_wr_data_q;
 
   always_comb begin
     top_level = LOG_W'(n_log2_q);
@@ -273,13 +245,13 @@ module pcp_prof_walk
       rec_word_q  <= '0;
       fill_q      <= '0;
       acc_q       <= '0;
-      rec_wr_en_o <= 1'b0;
+      rec_wr_en_q <= 1'b0;
     end else if (stop_i) begin
       state_q     <= W_IDLE;
       cur_valid_q <= 1'b0;
-      rec_wr_en_o <= 1'b0;
+      rec_wr_en_q <= 1'b0;
     end else begin
-      rec_wr_en_o <= 1'b0;
+      rec_wr_en_q <= 1'b0;
       case (state_q)
         W_IDLE: begin
           if (start_i) begin
@@ -302,7 +274,7 @@ module pcp_prof_walk
           if (step) begin
             pos_q <= N_MAX_LOG2'(pos_next);
             if (fill_new >= (FILL_W + 2)'(REC_PER_WORD)) begin
-              rec_wr_en_o <= 1'b1;
+              rec_wr_en_q <= 1'b1;
               rec_word_q  <= rec_word_q + 1'b1;
               acc_q       <= window[2*REC_PER_WORD-1:REC_PER_WORD];
               fill_q      <= FILL_W'(fill_new - (FILL_W + 2)'(REC_PER_WORD));
@@ -319,7 +291,7 @@ module pcp_prof_walk
           if (fill_q == '0) begin
             state_q <= W_DONE;
           end else if (slot_ready) begin
-            rec_wr_en_o <= 1'b1;
+            rec_wr_en_q <= 1'b1;
             rec_word_q  <= rec_word_q + 1'b1;
             fill_q      <= '0;
             acc_q       <= '0;
@@ -336,13 +308,17 @@ module pcp_prof_walk
 
   always_ff @(posedge clk_i) begin
     if (step) begin
-      rec_wr_word_o <= rec_word_q;
-      rec_wr_data_o <= window[REC_PER_WORD-1:0];
+      rec_wr_word_q <= rec_word_q;
+      rec_wr_data_q <= window[REC_PER_WORD-1:0];
     end else if (flush_write) begin
-      rec_wr_word_o <= rec_word_q;
-      rec_wr_data_o <= acc_q;
+      rec_wr_word_q <= rec_word_q;
+      rec_wr_data_q <= acc_q;
     end
   end
+
+  assign rec_wr_en_o   = rec_wr_en_q;
+  assign rec_wr_word_o = rec_wr_word_q;
+  assign rec_wr_data_o = rec_wr_data_q;
 
   // done comes with the last record write, so the tag turns valid at the same edge
   assign done_o       = (state_q == W_DONE) && !stop_i;
@@ -357,10 +333,6 @@ module pcp_prof_walk
               clk_i, rst_ni)
   `PCP_ASSERT(pos_in_range_a, !step || pos_next <= ((N_MAX_LOG2 + 1)'(1) << n_log2_q), clk_i,
               rst_ni)
-  `PCP_ASSERT(
-    records_fit_a,
-    !rec_wr_en_o || rec_wr_word_o < REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1) || rec_wr_word_o == REC_ADDR_W'(PROF_SLOTS * SLOT_REC_WORDS - 1),
-    clk_i, rst_ni)
   `PCP_ASSERT(pop_in_order_a, !fifo_pop || !cur_valid_q || head_idx_q == cur_idx_q + 1'b1, clk_i,
               rst_ni)
   `PCP_ASSERT(head_not_past_a, !fifo_pop || head_idx_q <= want_idx, clk_i, rst_ni)

@@ -118,8 +118,7 @@ module pcp_sel_pack
   assign empty_o     = (fill_q == '0) && !out_valid_q;
   assign window_o    = window_q;
 
-  `PCP_ASSERT_HANDSHAKE(in_hs_a, in_valid_i && !clear_i, in_ready_o, {in_bits_i, in_count_i},
-                        clk_i, rst_ni)
+  `PCP_ASSERT(in_ready_a, !in_valid_i || in_ready_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o && !clear_i, out_ready_i, {out_word_o, out_bits_o},
                         clk_i, rst_ni)
   `PCP_ASSERT(acc_clean_a, (acc_q >> fill_q) == '0, clk_i, rst_ni)

@@ -212,6 +212,7 @@ module pcp_sel_wb
   `PCP_ASSERT_HANDSHAKE(req_hs_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(beat_hs_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
   `PCP_ASSERT(beat_fifo_room_a, !rd_pipe_q[RAM_RD_LAT-1] || fifo_in_ready, clk_i, rst_ni)
+  `PCP_ASSERT(wb_start_with_request_a, !wb_start_valid_o || wr_req_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(done_when_waiting_a, !wr_done_valid_i || state_q == B_WAIT, clk_i, rst_ni)
   `PCP_ASSERT(beats_only_in_data_a, !wr_beat_valid_o || state_q == B_DATA, clk_i, rst_ni)
   `PCP_ASSERT(beats_range_a,

@@ -526,6 +526,7 @@ module pcp_select
   `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words, clk_i, rst_ni)
   `PCP_ASSERT(line_in_range_a, !res_wr_en_q || 32'(res_wr_addr_q) < LINES, clk_i, rst_ni)
   `PCP_ASSERT(release_once_a, !(sel_release_o && released_q), clk_i, rst_ni)
+  `PCP_ASSERT(no_read_after_release_a, !(cw_rd_en_o && released_q), clk_i, rst_ni)
   `PCP_ASSERT(inflight_range_a, inflight_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
 
