@@ -257,7 +257,8 @@ after job n's last result beat has been handed to the DMA.
 
 An abort ends the named job in whichever of the stages before write-back it
 is in, once its outstanding DMA bursts have drained, and the job continues
-through the remaining stages as a failed job.
+through the remaining stages as a failed job. A job aborted while it decodes
+leaves the decode core within 16 cycles, even in the middle of a step.
 
 In adaptive mode a job can need the core again after its first select. While
 a job can still retry, the next job is kept out of the core until the

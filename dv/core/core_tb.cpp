@@ -32,6 +32,8 @@ constexpr int kCwLat = 3;
 constexpr uint8_t kStOk = 0;
 constexpr uint8_t kStInvalid = 1;
 constexpr uint8_t kStAborted = 5;
+// cycles from the first cycle of an abort to the aborted token at the core's output
+constexpr int64_t kAbortLatency = 16;
 
 // bit access on verilated ports of any width
 template <typename T>
@@ -89,6 +91,8 @@ struct Result {
   bool ok = true;
   uint8_t status = 0;
   uint32_t cycles = 0;
+  int64_t abort_at = -1;
+  int64_t out_at = -1;
 };
 
 // the bound of the decoder specification, as the reference model computes it
@@ -154,6 +158,9 @@ class Bench {
       }
       if (offer && jobs[next_in].abort_early) abort |= 1u << jobs[next_in].id;
       dut_->abort_i = abort;
+      if (decoding != SIZE_MAX && ((abort >> jobs[decoding].id) & 1) && results[decoding].abort_at < 0) {
+        results[decoding].abort_at = int64_t(cycle_);
+      }
 
       // selector
       dut_->job_ready_i = (!stall_out || rng_.below(4) == 0) ? 1 : 0;
@@ -188,6 +195,9 @@ class Bench {
       }
 
       const bool take_in = dut_->job_valid_i && dut_->job_ready_o;
+      if (dut_->job_valid_o && next_out < jobs.size() && results[next_out].out_at < 0) {
+        results[next_out].out_at = int64_t(cycle_);
+      }
       if (dut_->job_valid_o && dut_->job_ready_i) {
         const size_t index = next_out++;
         Result& r = results[index];
@@ -256,6 +266,11 @@ class Bench {
     if (r.status != expect) {
       r.ok = false;
       std::printf("  %s: status %u, expected %u\n", job.name.c_str(), r.status, expect);
+    }
+    if (r.abort_at >= 0 && r.out_at - r.abort_at > kAbortLatency) {
+      r.ok = false;
+      std::printf("  %s: aborted token out %" PRId64 " cycles after the abort, limit %" PRId64 "\n", job.name.c_str(),
+                  r.out_at - r.abort_at, kAbortLatency);
     }
     if (job.status != kStOk) {
       if (get_bits(dut_->job_o, kTok.decode_cycles, 32) != 0) {
@@ -611,6 +626,26 @@ int main(int argc, char** argv) {
     jobs[2].abort_after = -1;
     jobs[2].abort_early = true;
     run_set(bench, suite, jobs, true);
+  }
+
+  // abort inside a long root step, an f step and a REP node, each followed by a normal job
+  {
+    const int n = kNMaxLog2;
+    const size_t length = size_t(1) << n;
+    std::vector<uint8_t> rep(length, 1);
+    rep[length - 1] = 0;
+    std::vector<Job> jobs;
+    Job f_step = suite.make(rng, "abort in root f step", n, random_mask(rng, n, 128), random_llrs(rng, n, 1));
+    Job rep_node = suite.make(rng, "abort in root REP", n, rep, random_llrs(rng, n, 1));
+    for (Job* job : {&f_step, &rep_node}) {
+      job->abort_after = 40;
+      job->solo = false;
+      jobs.push_back(*job);
+      Job after = suite.make(rng, "after " + job->name, n, random_mask(rng, n, 128), random_llrs(rng, n, 0));
+      after.solo = false;
+      jobs.push_back(after);
+    }
+    run_set(bench, suite, jobs, false);
   }
 
   // performance: (32768, 29492) at L = 1 with a constructed mask

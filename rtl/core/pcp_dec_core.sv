@@ -300,6 +300,11 @@ module pcp_dec_core
               clk_i, rst_ni)
   `PCP_ASSERT(seq_busy_in_decode_a, (state_q == CORE_DECODE) || !seq_busy, clk_i, rst_ni)
   `PCP_ASSERT(codeword_read_owned_a, !cw_rd_en_i || (cw_busy_q && cw_handed_q), clk_i, rst_ni)
+  `PCP_ASSERT(release_of_handed_codeword_a, !sel_release_i || (cw_busy_q && cw_handed_q), clk_i,
+              rst_ni)
+  `PCP_ASSERT(no_beta_write_before_release_a,
+              !cw_busy_q || !(bwr.valid_l || bwr.valid_r || (beat_c3.valid && beat_c3.op == OP_G)),
+              clk_i, rst_ni)
   `PCP_ASSERT(n_supported_a, !seq_start || job_i.job.n_log2 >= 4'(N_MIN_LOG2), clk_i, rst_ni)
   `PCP_COVER(decode_while_read_c, seq_busy && cw_active, clk_i, rst_ni)
   `PCP_COVER(abort_in_decode_c, seq_done && seq_aborted, clk_i, rst_ni)

@@ -270,7 +270,9 @@ module pcp_dec_seq
 
   // steps that write partial sums wait while the selector still reads the last codeword
   assign cand_beta = !(cand_op inside {OP_F, OP_RATE0, OP_REP});
-  assign stop      = (state_q == SEQ_RUN) && slot_free && abort_i;
+
+  // an abort ends the step in progress, because a root step can take 260 cycles
+  assign stop      = (state_q == SEQ_RUN) && abort_i;
   assign finish    = (state_q == SEQ_RUN) && slot_free && cand_finish && !abort_i;
   assign issue     = (state_q == SEQ_RUN) && slot_free && cand_valid && !abort_i
                      && !(cand_beta && hold_i);
@@ -351,7 +353,7 @@ module pcp_dec_seq
             default:    spine_q <= '{lo: cand_stage - 1'b1, tail: TAIL_MEM};
           endcase
         end
-      end else if (slot_free) begin
+      end else if (slot_free || stop) begin
         cur_valid_q <= 1'b0;
       end
     end

@@ -327,6 +327,8 @@ module pcp_llr_fe
   `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i,
               rst_ni)
   `PCP_ASSERT(no_beat_after_last_a, !beat_take || !seen_last_q, clk_i, rst_ni)
+  `PCP_ASSERT(cancel_held_a, (rd_cancel_o && !(beat_take && rd_beat_i.last)) |=> rd_cancel_o,
+              clk_i, rst_ni)
   `PCP_ASSERT(out_buffer_a, !job_valid_o || job_o.status != ST_OK || job_o.buf_valid, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
 
