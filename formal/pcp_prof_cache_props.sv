@@ -74,7 +74,7 @@ module pcp_prof_cache_props
 
   assign take_slot = take_i ? (PROF_SLOTS'(1) << victim) : '0;
 
-  // the compile in progress: the slots it took and whether a flush met it
+  // the compile in progress: the slots it took and whether a later flush met it
   logic compiling_q;
   logic flushed_q;
   logic clean_commit;
@@ -88,7 +88,7 @@ module pcp_prof_cache_props
       taken_q     <= '0;
     end else if (compile_start_i) begin
       compiling_q <= 1'b1;
-      flushed_q   <= flush_i;
+      flushed_q   <= 1'b0;
       taken_q     <= '0;
     end else begin
       if (commit_i || release_i) begin

@@ -604,7 +604,7 @@ PCP_TEST(abort_sweep) {
 }
 
 // a flush at every cycle from the lookup on: the job keeps its own profile, and the next
-// lookup misses
+// lookup misses, except after a flush in the lookup cycle itself, which acts before the lookup
 PCP_TEST(flush_sweep) {
   Bench b;
   auto& rng = b.env.rng();
@@ -627,6 +627,7 @@ PCP_TEST(flush_sweep) {
       b.env.run(2);
       b.verify(jobs[0]);
       b.env.retire(unsigned(jobs[0].out.v[F_PINNED]));
+      jobs[1].expect.reads_mask = offset != 0;
       b.env.send(&jobs[1]);
       b.env.drain(kJobLimit, "lookup after the flush sweep");
       b.verify(jobs[1]);

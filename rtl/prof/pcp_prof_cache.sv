@@ -181,10 +181,10 @@ module pcp_prof_cache
       first_q   <= '0;
       flushed_q <= 1'b0;
     end else begin
+      // a lookup in the flush cycle already missed because of the flush, so its compile is clean
       if (compile_start_i) begin
         flushed_q <= 1'b0;
-      end
-      if (flush_i) begin
+      end else if (flush_i) begin
         flushed_q <= 1'b1;
       end
 
