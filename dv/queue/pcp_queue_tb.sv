@@ -506,6 +506,7 @@ module pcp_queue_tb;
   ring_idx_t            id_index [2][JOB_SLOTS];
   logic [JOB_SLOTS-1:0] abort_barred [2];
   bit       cpl_busy;
+  bit       cpl_hold_response;
   int       wr_delay_max;
   int       cpl_fail_at;
   int       cpl_writes;
@@ -547,6 +548,7 @@ module pcp_queue_tb;
       cpl_writes++;
       status = (cpl_writes == cpl_fail_at) ? ST_DMA_ERROR : ST_OK;
       repeat (urange(0, wr_delay_max)) @(posedge clk);
+      while (cpl_hold_response) @(posedge clk);
       wr_done_valid  <= 1'b1;
       wr_done_status <= status;
       do @(posedge clk); while (!(wr_done_valid && wr_done_ready));
@@ -853,6 +855,12 @@ module pcp_queue_tb;
     cons_seen_q      <= queue_cfg.cpl_cons;
   end
 
+  // CPL_HALT seen since the last clear
+  bit cpl_halt_seen;
+  always @(posedge clk) begin
+    if (rst_n && queue_status.cpl_halt) cpl_halt_seen = 1;
+  end
+
   // abort bits seen since the last clear
   logic [JOB_SLOTS-1:0] abort_seen [2];
   always @(posedge clk) begin
@@ -876,12 +884,16 @@ module pcp_queue_tb;
     enable_seen_q <= irq_enable;
   end
 
-  // nothing but ready-low outputs in reset
+  // no handshake output active in reset, whatever the other side drives
   always @(posedge clk) begin
     if (!rst_n) begin
       if (awready || wready || arready || bvalid || rvalid || rd_req_valid || wr_req_valid ||
           wr_beat_valid || dec_job_valid || enc_job_valid) begin
         fail("handshake output active in reset");
+      end
+      if (dec_done_ready || enc_done_ready || rd_beat_ready || wr_done_ready) begin
+        fail($sformatf("ready in reset: done %b/%b, beat %b, response %b", dec_done_ready,
+                       enc_done_ready, rd_beat_ready, wr_done_ready));
       end
     end
   end
@@ -1014,7 +1026,20 @@ module pcp_queue_tb;
     scenario_begin("reset values and first access");
     rst_ni  <= 1'b0;
     arvalid <= 1'b0;
-    repeat (4) @(posedge clk);
+
+    // offer every internal input handshake in reset, where none may be taken; the decode
+    // token joins later, because it would hide the encode ready on a tie
+    enc_done_valid <= 1'b1;
+    rd_beat_valid  <= 1'b1;
+    wr_done_valid  <= 1'b1;
+    repeat (2) @(posedge clk);
+    dec_done_valid <= 1'b1;
+    repeat (2) @(posedge clk);
+    dec_done_valid <= 1'b0;
+    enc_done_valid <= 1'b0;
+    rd_beat_valid  <= 1'b0;
+    wr_done_valid  <= 1'b0;
+
     // rst_ni rises after this edge; the access must be taken at the third edge after it
     rst_ni  <= 1'b1;
     araddr  <= R_ID;
@@ -1415,6 +1440,38 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  task automatic test_cpl_error_disabled();
+    logic [31:0] value;
+    int          earlier;
+    int          writes;
+    scenario_begin("completion write error after CPL_EN was cleared");
+    set_traffic(3, 3);
+    setup_rings(3, 3, 3);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    writes = cpl_writes;
+    cpl_fail_at = writes + 1;
+    cpl_hold_response = 1;
+    earlier = records;
+    submit_one(DEC, random_desc(DEC, 0));
+    while (cpl_writes == writes) @(posedge clk);
+    reg_write(R_CTRL, CTRL_DEC_EN | CTRL_ENC_EN);
+    cpl_halt_seen = 0;
+    cpl_hold_response = 0;
+    repeat (50) @(posedge clk);
+    expect_eq(records, earlier, "records after the failed write");
+    expect_eq(cpl_halt_seen, 0, "CPL_HALT after an error with CPL_EN clear");
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & IRQ_CPL_ERR_BIT, IRQ_CPL_ERR_BIT, "CPL_RING_ERR cause");
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value[15:0], exp_cpl_prod, "CPL_PROD stays");
+    expect_eq(cpl_writes, writes + 1, "record writes while CPL_EN is clear");
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    if (cpl_retry_pending) fail("failed record never written again");
+    reg_write(R_IRQ_STATUS, 32'hF);
+    scenario_end();
+  endtask
+
   task automatic test_stop_idle();
     logic [31:0] value;
     logic [31:0] cons;
@@ -1647,23 +1704,27 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
-  task automatic test_first_fetch_order();
+  task automatic test_first_fetch_order(input int count);
     desc_t d;
-    scenario_begin("both rings eligible in one cycle after reset: decode first, then encode");
+    scenario_begin($sformatf("%0d descriptors in both rings after reset: decode read first", count));
     do_reset();
     reg_write(R_CTRL, 32'h0);
     set_ring(DEC, 2, 64'h0000_0001_0000_0400);
     set_ring(ENC, 2, 64'h0000_0001_0000_0800);
     set_ring(2, 3, 64'h0000_0001_0000_0C00);
     for (int ring = DEC; ring <= ENC; ring++) begin
-      d = random_desc(ring, 0);
-      for (int b = 0; b < DESC_BYTES; b++) mem[ring_slot_addr(ring, '0, DESC_BYTES) + addr_t'(b)] = d[8*b+:8];
-      exp_jobs[ring].push_back('{desc: d, index: '0, status: spec_status(d, ring)});
-      sw_prod[ring] = 16'd1;
-      submitted++;
+      for (int i = 0; i < count; i++) begin
+        d = random_desc(ring, 0);
+        for (int b = 0; b < DESC_BYTES; b++) begin
+          mem[ring_slot_addr(ring, ring_idx_t'(i), DESC_BYTES) + addr_t'(b)] = d[8*b+:8];
+        end
+        exp_jobs[ring].push_back('{desc: d, index: ring_idx_t'(i), status: spec_status(d, ring)});
+        submitted++;
+      end
+      sw_prod[ring] = ring_idx_t'(count);
     end
-    reg_write(R_DEC_RING + R_PROD, 32'd1);
-    reg_write(R_ENC_RING + R_PROD, 32'd1);
+    reg_write(R_DEC_RING + R_PROD, 32'(count));
+    reg_write(R_ENC_RING + R_PROD, 32'(count));
     req_addr_log.delete();
     reg_write(R_CTRL, CTRL_ALL);
     drain();
@@ -1739,10 +1800,12 @@ module pcp_queue_tb;
       test_fetch_error(DEC, 1);
       test_fetch_error(ENC, 1);
       test_cpl_error();
+      test_cpl_error_disabled();
       test_abort(DEC);
       test_abort(ENC);
       test_interleave();
-      test_first_fetch_order();
+      test_first_fetch_order(1);
+      test_first_fetch_order(2);
       test_set_clear();
       test_disable_during_read();
       test_stop_idle();

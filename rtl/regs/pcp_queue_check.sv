@@ -10,25 +10,29 @@ module pcp_queue_check
 );
 
   localparam int unsigned LEN_W = N_MAX_LOG2 + 2;
+  localparam int unsigned N_LOG2_W = $bits(job_o.n_log2);
+  localparam int unsigned LIST_W = $bits(job_o.list_size);
+  localparam int unsigned LOAD_W = LEN_W + LIST_W;
 
-  logic [LEN_W-1:0] n_len;
-  logic [LEN_W-1:0] k_len;
-  logic [LEN_W-1:0] e_len;
-  logic             list_legal;
-  logic             list_multi;
-  logic             n_bad;
-  logic             k_bad;
-  logic             e_bad;
-  logic             crc_bad;
-  logic             list_bad;
-  logic             adaptive_bad;
-  logic             flags_bad;
-  logic             invalid;
-  logic             unsupported;
-  logic             unused_fields;
+  logic [LEN_W-1:0]  n_len;
+  logic [LEN_W-1:0]  k_len;
+  logic [LEN_W-1:0]  e_len;
+  logic [LOAD_W-1:0] list_load;
+  logic              list_legal;
+  logic              list_multi;
+  logic              n_bad;
+  logic              k_bad;
+  logic              e_bad;
+  logic              crc_bad;
+  logic              list_bad;
+  logic              adaptive_bad;
+  logic              flags_bad;
+  logic              invalid;
+  logic              unsupported;
+  logic              unused_fields;
 
   // code lengths, saturated where a field is out of range
-  assign n_len = n_bad ? '1 : LEN_W'(1) << desc_i.n_log2[RING_LOG2_W-1:0];
+  assign n_len = n_bad ? '1 : LEN_W'(1) << desc_i.n_log2[N_LOG2_W-1:0];
   assign k_len = (desc_i.k_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.k_len);
   assign e_len = (desc_i.e_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.e_len);
 
@@ -40,8 +44,9 @@ module pcp_queue_check
   assign list_legal   = (desc_i.list_size == 8'd1) || (desc_i.list_size == 8'd2) ||
                         (desc_i.list_size == 8'd4) || (desc_i.list_size == 8'd8);
   assign list_multi   = desc_i.list_size > 8'd1;
+  assign list_load    = LOAD_W'(n_len) * LOAD_W'(desc_i.list_size[LIST_W-1:0]);
   assign list_bad     = !list_legal || (list_multi && desc_i.n_log2 > 8'(LIST_N_MAX_LOG2)) ||
-                        (list_multi && (n_len * LEN_W'(desc_i.list_size[3:0]) > LEN_W'(N_MAX)));
+                        (list_multi && (list_load > LOAD_W'(N_MAX)));
   assign adaptive_bad = desc_i.flags.adaptive &&
                         ((desc_i.crc_len == '0) || (desc_i.list_size == 8'd1));
   assign flags_bad    = |(desc_i.flags & ~(encode_i ? DESC_FLAGS_ENC_MASK : DESC_FLAGS_DEC_MASK));
@@ -67,14 +72,14 @@ module pcp_queue_check
   always_comb begin
     job_o            = '0;
     job_o.tag        = desc_i.tag;
-    job_o.n_log2     = desc_i.n_log2[3:0];
+    job_o.n_log2     = desc_i.n_log2[N_LOG2_W-1:0];
     job_o.k_len      = desc_i.k_len;
     job_o.e_len      = desc_i.e_len;
     job_o.crc_len    = desc_i.crc_len[4:0];
     job_o.crc_poly   = desc_i.crc_poly[23:0];
     job_o.crc_init   = desc_i.crc_init[23:0];
     job_o.flags      = desc_i.flags;
-    job_o.list_size  = desc_i.list_size[3:0];
+    job_o.list_size  = desc_i.list_size[LIST_W-1:0];
     job_o.profile_id = desc_i.profile_id;
     job_o.mask_addr  = desc_i.mask_addr;
     job_o.in_addr    = desc_i.in_addr;

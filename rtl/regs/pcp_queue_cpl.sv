@@ -83,8 +83,11 @@ module pcp_queue_cpl
 
   // a done token that has waited longer goes first, decode on a tie
   assign enc_older = enc_wait_q && (!dec_wait_q || enc_first_q);
-  assign take_dec  = (state_q == CPL_IDLE) && dec_done_valid_i && !(enc_done_valid_i && enc_older);
-  assign take_enc  = (state_q == CPL_IDLE) && enc_done_valid_i && !take_dec;
+
+  // the idle state is also the reset state, so the reset gates the readies
+  assign take_dec  = rst_ni && (state_q == CPL_IDLE) && dec_done_valid_i &&
+                     !(enc_done_valid_i && enc_older);
+  assign take_enc  = rst_ni && (state_q == CPL_IDLE) && enc_done_valid_i && !take_dec;
 
   assign dec_done_ready_o = take_dec;
   assign enc_done_ready_o = take_enc;

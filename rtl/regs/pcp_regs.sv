@@ -68,6 +68,8 @@ module pcp_regs
   localparam word_addr_t OFS_CPL_PROD = word_addr_t'(12'h08C >> 2);
   localparam word_addr_t OFS_CPL_CONS = word_addr_t'(12'h090 >> 2);
 
+  localparam int unsigned STRB_W = AXIL_DATA_W / 8;
+  localparam int unsigned CAUSES = $bits(irq_cause_t);
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
   localparam int unsigned CPL_ALIGN_LOG2 = $clog2(CPL_BYTES);
   localparam int unsigned L_MAX_LOG2 = $clog2(L_MAX);
@@ -83,9 +85,9 @@ module pcp_regs
 
   // byte strobe merge
   function automatic word_t merge(input word_t old_value, input word_t data,
-                                  input logic [3:0] strb);
+                                  input logic [STRB_W-1:0] strb);
     word_t result;
-    for (int b = 0; b < 4; b++) begin
+    for (int b = 0; b < STRB_W; b++) begin
       result[8*b+:8] = strb[b] ? data[8*b+:8] : old_value[8*b+:8];
     end
     return result;
@@ -102,7 +104,7 @@ module pcp_regs
   logic        r_q;
   word_addr_t  waddr_q;
   word_t       wdata_q;
-  logic [3:0]  wstrb_q;
+  logic [STRB_W-1:0] wstrb_q;
   word_t       rdata_q;
   logic        aw_hs;
   logic        w_hs;
@@ -137,8 +139,8 @@ module pcp_regs
   word_t       read_value;
   logic        unused_byte_addr;
 
-  // one write and one read at a time. The readies use rst_ni directly so that the port
-  // takes an access in the first cycle after the reset synchronizer releases.
+  // one write and one read at a time, and the readies take the reset directly so that the
+  // port accepts an access in the first cycle after the reset synchronizer releases
   assign s_axil_awready_o = rst_ni && !aw_q && !b_q;
   assign s_axil_wready_o  = rst_ni && !w_q && !b_q;
   assign s_axil_arready_o = rst_ni && !r_q;
@@ -285,10 +287,10 @@ module pcp_regs
             enc_abort_q.ring_index <= ring_idx_t'(write_word);
           end
           OFS_IRQ_STATUS: begin
-            irq_clear_q <= irq_cause_t'(wdata_q[3:0] & {4{wstrb_q[0]}});
+            irq_clear_q <= irq_cause_t'(wdata_q[CAUSES-1:0] & {CAUSES{wstrb_q[0]}});
           end
           OFS_IRQ_ENABLE: begin
-            irq_enable_q <= irq_cause_t'(write_word[3:0]);
+            irq_enable_q <= irq_cause_t'(write_word[CAUSES-1:0]);
           end
           OFS_DEC_BASE_LO: begin
             if (!dec_en_q) begin
