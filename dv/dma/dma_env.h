@@ -88,7 +88,6 @@ class RdClient {
   unsigned completed() const { return completed_; }
   unsigned ready_pct = 100;
   unsigned gap_max = 4;
-  uint64_t last_done_cycle = 0;
   uint64_t beats_taken = 0;
 
   void reset();
@@ -377,7 +376,6 @@ inline void RdClient::check_beat() {
   active_ = false;
   cancel_ = false;
   completed_++;
-  last_done_cycle = env_.tb.cycle();
   if (cur_.on_done) cur_.on_done(status);
 }
 

@@ -130,6 +130,32 @@ PCP_TEST(slow_client) {
   env.run_until_quiet(1'000'000);
 }
 
+// a writer that offers a beat about every 30 cycles beside a fast one. Bursts go out whole, and
+// the write data channel never idles inside a burst.
+PCP_TEST(slow_writer) {
+  AxiMemConfig cfg = AxiMemConfig::stress();
+  cfg.aw_ready_pct = 100;
+  cfg.w_ready_pct = 100;
+  Env env(cfg, 2'000'000);
+  unsigned gaps = 0;
+  bool inside = false;
+  env.tb.on_before_edge([&] {
+    Top* t = env.top();
+    if (inside && !t->m_axi_wvalid_o) gaps++;
+    if (t->m_axi_wvalid_o && t->m_axi_wready_i) inside = !t->m_axi_wlast_o;
+  });
+  env.wr[WR_ENC_OUT].valid_pct = 3;
+  env.wr[WR_ENC_OUT].push(env.write_of(env.direct(16384, 3)));
+  env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(16384, 9)));
+  uint64_t start = env.tb.cycle();
+  env.tb.wait_until([&] { return env.wr[WR_DEC_RESULT].completed() == 1; }, 20'000, "the fast writer");
+  uint64_t fast = env.tb.cycle() - start;
+  check(fast < 3000, "fast writer finished 16 KB in %llu cycles", (unsigned long long)fast);
+  check(env.wr[WR_ENC_OUT].completed() == 0, "slow writer still busy when the fast one finished");
+  env.run_until_quiet(1'000'000);
+  PCP_CHECK_EQ(gaps, 0, "cycles without write data inside a burst");
+}
+
 // SLVERR and DECERR in mid-burst: the owning transfer fails, the others complete, every beat is taken
 PCP_TEST(read_error) {
   for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
@@ -387,6 +413,70 @@ PCP_TEST(reset_mid_traffic) {
   env.tb.reset_block(3, true);
   random_traffic(env, 4, 25);
   env.run_until_quiet(800'000);
+}
+
+// no port takes a transfer while reset is held, and requests in the first cycle after reset
+// are taken at once and complete
+PCP_TEST(reset_ports) {
+  Env env(AxiMemConfig::stress(), 400'000);
+  for (auto& c : env.rd) c.gap_max = 0;
+  for (auto& c : env.wr) c.gap_max = 0;
+  uint8_t rd_present = 0, wr_present = 0;
+  for (unsigned c = 0; c < kRdClients; c++)
+    if (client_present_rd(c)) rd_present |= uint8_t(1u << c);
+  for (unsigned c = 0; c < kWrClients; c++)
+    if (client_present_wr(c)) wr_present |= uint8_t(1u << c);
+
+  for (unsigned round = 0; round < 3; round++) {
+    // traffic in flight, except in the first round
+    if (round > 0) {
+      random_traffic(env, 4, 30);
+      env.tb.step(200 + env.rand(600));
+      check(!env.top()->idle_o, "traffic in flight before reset %u", round);
+    }
+    for (auto& c : env.rd) c.reset();
+    for (auto& c : env.wr) c.reset();
+    env.clear_inputs();
+    env.tb.assert_reset();
+    env.mem.reset();
+
+    // every request raised, in two cycles of the reset
+    for (unsigned cycle = 0; cycle < 2; cycle++) {
+      Top* t = env.top();
+      t->rd_req_valid_i = rd_present;
+      t->wr_req_valid_i = wr_present;
+      for (unsigned c = 0; c < kRdClients; c++) put_bits(t->rd_req_i, c * kReqBits + 1, 32, 64);
+      for (unsigned c = 0; c < kWrClients; c++) put_bits(t->wr_req_i, c * kReqBits + 1, 32, 64);
+      t->wr_beat_valid_i = wr_present;
+      t->rd_beat_ready_i = rd_present;
+      t->wr_done_ready_i = wr_present;
+      t->eval();
+      PCP_CHECK_EQ(t->rd_req_ready_o, 0, "read request ready in reset");
+      PCP_CHECK_EQ(t->wr_req_ready_o, 0, "write request ready in reset");
+      PCP_CHECK_EQ(t->wr_beat_ready_o, 0, "write beat ready in reset");
+      PCP_CHECK_EQ(t->rd_beat_valid_o, 0, "read beat valid in reset");
+      PCP_CHECK_EQ(t->wr_done_valid_o, 0, "write done valid in reset");
+      PCP_CHECK_EQ(t->m_axi_arvalid_o | t->m_axi_awvalid_o | t->m_axi_wvalid_o, 0, "axi valid in reset");
+      PCP_CHECK_EQ(t->m_axi_rready_o | t->m_axi_bready_o, 0, "axi ready in reset");
+      env.tb.step(1);
+    }
+    env.clear_inputs();
+    env.top()->eval();
+
+    // one transfer on every client, requested in the first cycle after reset
+    for (unsigned c = 0; c < kRdClients; c++)
+      if (client_present_rd(c)) env.rd[c].push(env.read_of(env.direct(env.between(1, 600), env.rand(16))));
+    for (unsigned c = 0; c < kWrClients; c++)
+      if (client_present_wr(c)) env.wr[c].push(env.write_of(env.direct(env.between(1, 600), env.rand(16))));
+    env.tb.release_reset();
+    env.tb.step(2);
+    // the combining read waits behind the combining write requested with it
+    for (unsigned c = 0; c < kRdClients; c++)
+      if (client_present_rd(c) && c != RD_COMB) check(env.rd[c].open(), "read client %u took its first request at once", c);
+    for (unsigned c = 0; c < kWrClients; c++)
+      if (client_present_wr(c)) check(env.wr[c].open(), "write client %u took its first request at once", c);
+    env.run_until_quiet(100'000);
+  }
 }
 
 // a combining read waits until the requested combining write-back has reported done

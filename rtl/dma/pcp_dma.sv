@@ -27,7 +27,7 @@ module pcp_dma
   input  logic         [WR_CLIENTS-1:0]        wr_done_ready_i,
   output status_e      [WR_CLIENTS-1:0]        wr_done_status_o,
 
-  // combining order: reads of RD_COMB wait until no combining write-back is pending
+  // no transfer open and no burst outstanding
   output logic                                 idle_o,
 
   // axi4 master

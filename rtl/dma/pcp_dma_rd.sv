@@ -60,6 +60,8 @@ module pcp_dma_rd
   logic [$clog2(REQUESTERS)-1:0] ar_index;
   logic [SG_OWNERS-1:0]       sg_pick;
   logic [SG_OWNER_W-1:0]      sg_index;
+  burst_t                     granted_burst;
+  addr_t                      granted_fetch;
   logic                       ar_free;
   logic                       ar_load;
   logic                       owner_ready;
@@ -166,6 +168,18 @@ module pcp_dma_rd
   assign burst_grant = ar_grant[RD_CLIENTS-1:0];
   assign fetch_grant = sg_pick & {SG_OWNERS{ar_grant[SG_SLOT]}};
 
+  // selected by the one-hot grants, so that no index runs past the client arrays
+  always_comb begin
+    granted_burst = '0;
+    granted_fetch = '0;
+    for (int c = 0; c < int'(RD_CLIENTS); c++) begin
+      granted_burst |= burst[c] & {$bits(burst_t) {burst_grant[c]}};
+    end
+    for (int o = 0; o < int'(SG_OWNERS); o++) begin
+      granted_fetch |= fetch_addr[o] & {AXI_ADDR_W{sg_pick[o]}};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arvalid_q <= 1'b0;
@@ -176,12 +190,12 @@ module pcp_dma_rd
       arvalid_q <= 1'b1;
       if (ar_grant[SG_SLOT]) begin
         arid_q   <= SG_FETCH_ID;
-        araddr_q <= fetch_addr[sg_index];
+        araddr_q <= granted_fetch;
         arlen_q  <= '0;
       end else begin
         arid_q   <= AXI_ID_W'(ar_index);
-        araddr_q <= burst[ar_index].addr;
-        arlen_q  <= burst[ar_index].shape.len;
+        araddr_q <= granted_burst.addr;
+        arlen_q  <= granted_burst.shape.len;
       end
     end else if (m_axi_arready_i) begin
       arvalid_q <= 1'b0;
@@ -266,6 +280,20 @@ module pcp_dma_rd
   end
 
   assign idle_o = (outstanding_q == '0) && !arvalid_q && !r_valid_q && (busy == '0);
+
+`ifdef PCP_ASSERTIONS_ON
+  // every outstanding burst belongs to one client or to one entry fetch
+  logic [RD_CNT_W-1:0] counted;
+
+  always_comb begin
+    counted = RD_CNT_W'(owner_count);
+    for (int c = 0; c < int'(RD_CLIENTS); c++) begin
+      counted += client_count_q[c];
+    end
+  end
+
+  `PCP_ASSERT(outstanding_sum_a, outstanding_q == counted, clk_i, rst_ni)
+`endif
 
   `PCP_ASSERT_HANDSHAKE(ar_hs_a, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
                                                                     m_axi_arlen_o}, clk_i, rst_ni)

@@ -92,9 +92,9 @@ module pcp_dma_rd_ch
   logic          out_free;
   logic          take_raw;
 
-  // transfer state
+  // transfer state, with no request taken while the reset is held
   assign start       = req_valid_i && req_ready_o;
-  assign req_ready_o = !busy_q && !hold_i;
+  assign req_ready_o = rst_ni && !busy_q && !hold_i;
   assign stopped     = (status_q != ST_OK);
   assign busy_o      = busy_q;
 

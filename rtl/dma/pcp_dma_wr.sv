@@ -335,8 +335,23 @@ module pcp_dma_wr
     end
   end
 
+  // every outstanding burst and every burst in address order belongs to one client
+  logic [WR_CNT_W-1:0] issued;
+  logic [PEND_W-1:0]   ordered;
+
+  always_comb begin
+    issued  = '0;
+    ordered = '0;
+    for (int c = 0; c < int'(WR_CLIENTS); c++) begin
+      issued += client_count_q[c];
+      ordered += pending_q[c];
+    end
+  end
+
   `PCP_ASSERT(ghost_room_a, grant_issue |-> ghost_ready, clk_i, rst_ni)
   `PCP_ASSERT(ghost_order_a, ghost_count <= order_count + 1'b1, clk_i, rst_ni)
+  `PCP_ASSERT(outstanding_sum_a, outstanding_q == issued, clk_i, rst_ni)
+  `PCP_ASSERT(order_sum_a, ordered == PEND_W'(order_count), clk_i, rst_ni)
   `PCP_ASSERT(w_burst_known_a, m_axi_wvalid_o |-> ghost_valid, clk_i, rst_ni)
   `PCP_ASSERT(w_last_a, m_axi_wvalid_o |-> (m_axi_wlast_o == (ghost_seen_q == ghost_len)), clk_i,
               rst_ni)

@@ -96,9 +96,9 @@ module pcp_dma_wr_ch
   logic                      take_beat;
   wr_entry_t                 entry;
 
-  // transfer state
+  // transfer state, with no request taken while the reset is held
   assign start         = req_valid_i && req_ready_o;
-  assign req_ready_o   = !busy_q;
+  assign req_ready_o   = rst_ni && !busy_q;
   assign stopped       = (status_q != ST_OK);
   assign busy_o        = busy_q;
   assign done_valid_o  = done_valid_q;
