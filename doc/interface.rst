@@ -297,9 +297,9 @@ If a descriptor read ends with any response other than OKAY, the ring halts:
 the HALT bit of that ring is set, its error cause is raised, the consumer
 index stays on the failed entry and no record is written for it. Jobs already
 fetched run to completion. A read that fails after its ring's enable bit was
-cleared raises the cause but does not set HALT. Clearing the ring's enable bit
-clears its HALT bit,
-and setting the enable bit again resumes the fetch at the consumer index.
+cleared, or in the cycle in which it is cleared, raises the cause but does not
+set HALT. Clearing the ring's enable bit clears its HALT bit, and setting the
+enable bit again resumes the fetch at the consumer index.
 
 Completion ring
 ~~~~~~~~~~~~~~~
@@ -321,7 +321,9 @@ written first.
 If a record write ends with any response other than OKAY, the completion ring
 halts: CPL_HALT is set, the CPL_RING_ERR cause is raised, CPL_PROD stays where
 it was, and both engines stall at their next record. Clearing CPL_EN clears
-CPL_HALT, and the stalled record is written again when CPL_EN is set.
+CPL_HALT, and the stalled record is written again when CPL_EN is set. A
+record write that fails after CPL_EN was cleared raises the cause but does not
+set CPL_HALT.
 
 Descriptors
 -----------
@@ -712,6 +714,8 @@ Requests that meet
      - write-back wins, and the job completes with its own status
    * - an abort write and the named job completing before write-back (an INVALID job, for example)
      - the job's own status wins
+   * - an abort write and the end of the named job's descriptor read
+     - the order is free: the job ends ABORTED, or the write has no effect
    * - PROFILE_FLUSH while a job holds a profile slot
      - every tag is cleared at once; the holding job keeps reading its slots, which return to the free pool when it retires
    * - PROFILE_FLUSH while a profile is being compiled
