@@ -8,7 +8,7 @@ VERILATOR    ?= verilator
 DATA_CPP    := $(wildcard dv/data/*.cpp) dv/model/pcp_model.cpp
 DATA_DEPS   := $(DATA_CPP) $(wildcard dv/data/*.h dv/common/*.h dv/top/top_env.h) dv/model/pcp_model.h \
   sw/pcp_regs.h $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
-DATA_CFLAGS := -std=c++17 -O2 $(DATA_DEFINES) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
+DATA_CFLAGS := -std=c++17 -O1 $(DATA_DEFINES) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
   -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 DATA_FLAGS  := --cc --exe --build -j 0 --assert -O3 $(DATA_COVERAGE) -Wno-fatal -Wno-lint -Wno-style --top-module pcp_top \
   $(DATA_DEFINES) -f rtl/pcp.f -CFLAGS "$(DATA_CFLAGS)" $(DATA_CPP)

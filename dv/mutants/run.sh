@@ -63,8 +63,15 @@ run_test() {
   judge "$log" "$rc"
 }
 
+# a suite that passed in make test after the last change to the tree needs no second run
 baseline() {
-  local test=$1 dir=$out/base-$1
+  local test=$1 dir=$out/base-$1 rc=$root/build/test/${1#test-}.rc
+  if [ -f "$rc" ] && [ "$(cat "$rc")" = 0 ] &&
+     [ -z "$(find "$root" -path "$root/build" -prune -o -path "$root/.git" -prune -o -newer "$rc" -type f -print -quit)" ]; then
+    echo "passed in make test (build/test/${1#test-}.log)" > "$out/base-$test.log"
+    echo passed > "$out/base-$test.result"
+    return
+  fi
   copy_tree "$dir"
   run_test "$dir" "$test" "$out/base-$test.log" > "$out/base-$test.result"
   rm -rf "$dir"
