@@ -253,7 +253,9 @@ doing work, so a failed job still reaches retire and releases what it holds.
 The next job loads while the current one decodes, and the selector works on
 job n while job n + 1 decodes. Job n + 1 writes no partial sum until the
 selector has made its last read of job n. The selector starts job n + 1 only
-after job n's last result beat has been handed to the DMA.
+after job n's last result beat has been handed to the DMA, and it raises no
+result write request for a job before the last LLR beat of that job has been
+received.
 
 An abort ends the named job in whichever of the stages before write-back it
 is in, once its outstanding DMA bursts have drained, and the job continues

@@ -678,6 +678,10 @@ that cycle completes ABORTED without writing its output, and an abort in that
 cycle or later has no effect. The record's status tells software which of the
 two happened.
 
+A job whose status was already set by validation keeps that status when it
+is aborted. A decode job whose K differs from its mask ends INVALID if the
+profile stage compared K before the abort took effect, and ABORTED otherwise.
+
 Reset
 -----
 
