@@ -265,6 +265,12 @@ backpressure on every channel, and reordering and interleaving across IDs.
        returns the payload
    * - ``encode_galois``
      - encoder outputs of the block checked by ``gf2_reference.py check``
+   * - ``random_traffic_1`` to ``random_traffic_3``
+     - 260 mixed decode and encode jobs each on fixed seeds, with invalid
+       descriptors, aborts by ring index, profile reuse with flushes, small
+       wrapping rings and a lagging completion consumer; every burst is
+       checked against its client's buffers and ``irq_o`` against the record
+       writes
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 
@@ -368,11 +374,17 @@ and reports the RTL alone, per unit and in total, with the exclusions of
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
 to a copy of the repository and runs the suite named in its row, which must
 fail with its closing line printed. The top-level suites stop at their first
-failing test in these runs.
+failing test in these runs. A suite that passed in ``make test`` after the
+last change to the tree counts as the baseline run of its mutants.
 
 Not covered here
 ----------------
 
 List decoding, the adaptive retry, soft combining and the reduced builds
 are outside this suite. Reset and the register and ring behaviour are
-tested by the top-level register and ring tests.
+tested by the top-level register and ring tests. The top-level race tests
+(``dv/top/test_races.cpp``) place a register write at every cycle around the
+hardware event it meets (a doorbell and a descriptor read, a W1C write and a
+cause, an abort and the start of write-back, a flush and a profile lookup,
+STOP and a fetch, an enable bit and a ring error) and check the outcome that
+the interface specification gives for each cycle.
