@@ -172,9 +172,10 @@ they were taken, each after the last write response of its output.
    * - OK
      - the E bits were written and every write response was OKAY
    * - INVALID
-     - the mask has a number of clear bits other than K; the job still reads
-       its payload, but its output is not written, and the output buffer is
-       undefined as the interface specification states
+     - the mask has a number of clear bits other than K. The payload may
+       already have been read, a payload read still in flight is cancelled,
+       and the output is not written, so the output buffer is undefined as the
+       interface specification states
    * - DMA_ERROR
      - a non-OKAY response on the mask, the payload, a scatter list or the
        output; a read error cancels the job's other read and writes nothing

@@ -32,14 +32,29 @@ int main(int argc, char** argv) {
     dut.eval();
     cycle++;
   };
+  int passed = 0, failed = 0;
+
+  // data offered while reset is held must not be taken
   dut.rst_ni = 0;
   dut.init_i = 0;
+  dut.data_valid_i = 1;
+  dut.data_bits_i = width;
+  bool ready_in_reset = false;
+  for (int i = 0; i < 2; i++) {
+    dut.clk_i = 0;
+    dut.eval();
+    ready_in_reset |= dut.data_ready_o;
+    tick();
+  }
+  if (ready_in_reset) {
+    failed++;
+    printf("data ready in reset\n");
+  } else {
+    passed++;
+  }
   dut.data_valid_i = 0;
-  tick();
-  tick();
   dut.rst_ni = 1;
   tick();
-  int passed = 0, failed = 0;
   for (int trial = 0; trial < 400; trial++) {
     int len = rng() % 25;
     if (trial < 25) len = trial;

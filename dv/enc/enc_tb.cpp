@@ -639,6 +639,49 @@ class Bench {
     d.rst_ni = 1;
   }
 
+  // every input handshake offered while reset is held, where no port may take or offer a transfer
+  void check_reset_ports() {
+    Vpcp_enc& d = *dut_;
+    d.rst_ni = 0;
+    d.job_valid_i = 1;
+    d.done_ready_i = 1;
+    d.mask_req_ready_i = 1;
+    d.pay_req_ready_i = 1;
+    d.mask_beat_valid_i = 1;
+    d.pay_beat_valid_i = 1;
+    d.wr_req_ready_i = 1;
+    d.wr_beat_ready_i = 1;
+    d.wr_done_valid_i = 1;
+    for (int i = 0; i < 2; i++) {
+      d.clk_i = 0;
+      d.eval();
+      if (d.job_ready_o || d.mask_beat_ready_o || d.pay_beat_ready_o || d.wr_done_ready_o)
+        fail("ready in reset: job " + std::to_string(d.job_ready_o) + ", mask beat " +
+             std::to_string(d.mask_beat_ready_o) + ", payload beat " + std::to_string(d.pay_beat_ready_o) +
+             ", write done " + std::to_string(d.wr_done_ready_o));
+      if (d.done_valid_o || d.mask_req_valid_o || d.pay_req_valid_o || d.wr_req_valid_o || d.wr_beat_valid_o ||
+          d.wb_start_valid_o || d.mask_cancel_o || d.pay_cancel_o)
+        fail("valid or cancel in reset");
+      d.clk_i = 1;
+      d.eval();
+    }
+  }
+
+  // reset in the middle of traffic: every job in flight is dropped along with the memory side's transfers
+  void reset_in_flight() {
+    for (auto& j : jobs_) j->done = true;
+    pending_.clear();
+    inflight_.clear();
+    for (auto& p : by_id_) p = nullptr;
+    mask_rd_ = ReadClient();
+    pay_rd_ = ReadClient();
+    wr_ = WriteClient();
+    abort_level_ = 0;
+    wr_req_waiting_ = false;
+    check_reset_ports();
+    reset();
+  }
+
   // run until every job has completed or the watchdog fires
   bool run(uint64_t limit) {
     uint64_t start = cycle_;
@@ -1052,6 +1095,94 @@ double measure_rate(Result& r, uint64_t seed, int n_log2, const Knobs& knobs, co
   return rate;
 }
 
+// lengths that ride behind longer frames through stages they do not need, with read gaps and write stalls
+void test_padded_stalls(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.knobs_ = Knobs{3, 3, 3, 2, 30, 4, 4};
+  b.reset();
+  const int lengths[] = {kNMaxLog2, kNMaxLog2 - 1, kNMaxLog2 - 2, kNMaxLog2 - 3, 10, 6, 5};
+  for (int i = 0; i < 80; i++) {
+    uint16_t flags = 0;
+    if (b.chance(3)) flags |= pcp::FLAG_IN_SG;
+    if (b.chance(3)) flags |= pcp::FLAG_OUT_SG;
+    add_shape(b, shape_of_length(b.rng_, lengths[b.rnd(7)]), b.chance(2), flags);
+  }
+  bool ok = b.run(4000000);
+  report(r, "long frames mixed, read gaps and write stalls", b, ok);
+}
+
+// read errors, write errors and aborts on the longest frames, some with K = N
+void test_long_faults(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  for (int i = 0; i < 48; i++) {
+    int n_log2 = b.chance(4) ? 5 + int(b.rnd(3)) : kNMaxLog2 - int(b.rnd(3));
+    Shape s = shape_of_length(b.rng_, n_log2);
+    if (b.chance(3)) {
+      s.k = 1 << n_log2;
+      s.e = s.k;
+      s.crc = int(b.rnd(25));
+    }
+    uint16_t flags = 0;
+    if (b.chance(3)) flags |= pcp::FLAG_IN_SG;
+    if (b.chance(3)) flags |= pcp::FLAG_OUT_SG;
+    Job* j = add_shape(b, s, b.chance(2), flags);
+    size_t mask_beats = (pcp::mask_bytes(j->desc) + 15) / 16;
+    size_t pay_beats = (pcp::encode_in_bytes(j->desc) + 15) / 16;
+    switch (i % 8) {
+      case 0:
+        j->mask_buf.fault = FAULT_DMA;
+        j->mask_buf.fault_beat = int(b.rnd(mask_beats));
+        break;
+      case 1:
+        j->pay_buf.fault = FAULT_DMA;
+        j->pay_buf.fault_beat = int(b.rnd(pay_beats));
+        break;
+      case 2:
+        j->abort_after = int(b.rnd(2000));
+        break;
+      case 3:
+        j->wr_fault = FAULT_DMA;
+        break;
+      case 4:
+        j->abort_at_wr_req = true;
+        break;
+      case 5:
+        j->abort_after = int(b.rnd(200));
+        break;
+      default:
+        break;
+    }
+  }
+  bool ok = b.run(4000000);
+  printf("  %d DMA_ERROR, %d ABORTED, %d OK\n", b.stats_.status[pcp::ST_DMA_ERROR],
+         b.stats_.status[pcp::ST_ABORTED], b.stats_.status[pcp::ST_OK]);
+  report(r, "faults and aborts on long frames, K = N", b, ok);
+}
+
+// reset with frames in every stage, every input offered during it, then a job offered in the first
+// cycle after reset
+void test_reset_in_flight(Result& r, uint64_t seed) {
+  Bench b(seed);
+  b.reset();
+  const int lengths[] = {kNMaxLog2, kNMaxLog2 - 2, 10, 5};
+  for (int round = 0; round < 6 && b.failures_ == 0; round++) {
+    b.knobs_ = Knobs{};
+    for (int i = 0; i < 12; i++) add_shape(b, shape_of_length(b.rng_, lengths[b.rnd(4)]), b.chance(2));
+    int cycles = 50 + int(b.rnd(3000));
+    for (int c = 0; c < cycles && (b.pending_.size() + b.inflight_.size() > 2); c++) b.step();
+    if (b.inflight_.empty()) b.fail("no job in flight at the reset");
+    b.reset_in_flight();
+    b.knobs_.token_gap = 0;
+    uint64_t release = b.cycle_;
+    Job* first = add_shape(b, shape_of_length(b.rng_, lengths[b.rnd(4)]), b.chance(2));
+    for (int i = 0; i < 15; i++) add_shape(b, shape_of_length(b.rng_, lengths[b.rnd(4)]), b.chance(2));
+    bool ok = b.run(2000000);
+    if (ok && first->accept_cycle != release) b.fail("job not taken in the first cycle after reset");
+  }
+  report(r, "reset with frames in flight", b, b.failures_ == 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1081,6 +1212,9 @@ int main(int argc, char** argv) {
       [&] { test_random_lengths(r, seed + 14); },
       [&] { test_abort_edge(r, seed + 11); },
       [&] { test_latency(r, seed + 15); },
+      [&] { test_padded_stalls(r, seed + 16); },
+      [&] { test_long_faults(r, seed + 17); },
+      [&] { test_reset_in_flight(r, seed + 18); },
   };
   for (int n_log2 : {5, 8, 10, 12, 15}) {
     if (n_log2 > kNMaxLog2) continue;

@@ -73,7 +73,8 @@ module pcp_crc_par
   assign last_chunk = ((left_q & (left_q - 1'b1)) == '0);
   assign accept     = data_valid_i && data_ready_o;
 
-  assign data_ready_o = built && last_chunk;
+  // gated by the reset because an empty register would otherwise look ready
+  assign data_ready_o = rst_ni && built && last_chunk;
   assign idle_o       = built && (left_q == '0);
   assign crc_o        = state_q >> align_q;
 

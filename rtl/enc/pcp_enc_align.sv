@@ -43,6 +43,7 @@ module pcp_enc_align
   logic [15:0]         surplus;
   logic                append;
   logic [BUF_W-1:0]    filled;
+  enc_report_t         report_q;
 
   // a frame owns exactly K stream bits, and a word takes at most what is left of them
   assign left      = word_sof_i ? word_k_i : left_q;
@@ -107,13 +108,15 @@ module pcp_enc_align
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_o <= '0;
+      report_q <= '0;
     end else begin
-      report_o.valid  <= word_fire_o && word_eof_i && (clear_sum != word_k_i);
-      report_o.id     <= word_id_i;
-      report_o.status <= ST_INVALID;
+      report_q.valid  <= word_fire_o && word_eof_i && (clear_sum != word_k_i);
+      report_q.id     <= word_id_i;
+      report_q.status <= ST_INVALID;
     end
   end
+
+  assign report_o = report_q;
 
   `PCP_ASSERT(count_range_a, 32'(count_q) <= BUF_W, clk_i, rst_ni)
   `PCP_ASSERT(consume_held_a, 32'(consume) <= 32'(count_q), clk_i, rst_ni)

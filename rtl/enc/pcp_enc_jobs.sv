@@ -54,7 +54,8 @@ module pcp_enc_jobs
   logic                    done_valid_q;
   job_id_t                 done_id_q;
 
-  assign job_ready_o = order_ready;
+  // gated by the reset because the order fifo has room while reset is held
+  assign job_ready_o = rst_ni && order_ready;
   assign accept      = job_valid_i && job_ready_o;
   assign accept_id   = job_i.job.id;
 

@@ -78,6 +78,7 @@ module pcp_enc_rd
   logic                 draining;
   logic                 padding;
   logic                 rec_done;
+  enc_report_t          report_q;
 
   // jobs in order
   pcp_fifo #(
@@ -210,13 +211,15 @@ module pcp_enc_rd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_o <= '0;
+      report_q <= '0;
     end else begin
-      report_o.valid  <= beat_take && beat_i.last && (beat_i.status != ST_OK);
-      report_o.id     <= rec_head.id;
-      report_o.status <= beat_i.status;
+      report_q.valid  <= beat_take && beat_i.last && (beat_i.status != ST_OK);
+      report_q.id     <= rec_head.id;
+      report_q.status <= beat_i.status;
     end
   end
+
+  assign report_o = report_q;
 
   `PCP_ASSERT_HANDSHAKE(req_hs_a, req_valid_o, req_ready_i, req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, out_data_o, clk_i, rst_ni)
