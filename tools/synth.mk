@@ -16,7 +16,8 @@ LAYOUT_SDC    ?= $(CURDIR)/syn/constraints.sdc
 flow_var = $(shell $(MAKE) -s --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(LAYOUT_CONFIG) print-$(1) | sed -n 's/^$(1): //p')
 
-SYNTH_FLAGS = --top $(TOP) $(addprefix --lib ,$(call flow_var,LIB_FILES)) --sdc $(LAYOUT_SDC) \
+SYNTH_LIBS  = $(addprefix --lib ,$(call flow_var,LIB_FILES))
+SYNTH_FLAGS = $(SYNTH_LIBS) --sdc $(LAYOUT_SDC) \
   $(foreach cell,$(call flow_var,DONT_USE_CELLS),--dont-use '$(cell)') \
   --reset rst_ni --same-polarity --threads $(JOBS) -DPCP_MACROS
 
@@ -26,31 +27,126 @@ PNR_DIR   := $(BUILD)/pnr
 .PHONY: synth pnr
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	gatesyn $(SYNTH_FLAGS) $(DEFINES_default) -f $(RTL_F) \
+	gatesyn --top $(TOP) $(SYNTH_FLAGS) $(DEFINES_default) -f $(RTL_F) \
 	  --stat $(SYNTH_DIR)/stat.txt -o $(SYNTH_DIR)/$(TOP).v 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@! grep -F '[FLOW-042]' $(SYNTH_DIR)/synth.log
 
-# the reduced configuration through synthesis and the stock layout flow on the router
-pnr:
-	@mkdir -p $(PNR_DIR)
-	gatesyn $(SYNTH_FLAGS) $(DEFINES_pnr) -f $(RTL_F) \
-	  --stat $(PNR_DIR)/synth_stat.txt -o $(PNR_DIR)/$(TOP).v 2>&1 | tee $(PNR_DIR)/synth.log
-	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(LAYOUT_CONFIG) \
-	  DESIGN_NAME=$(TOP) SDC_FILE=$(LAYOUT_SDC) WORK_HOME=$(CURDIR)/$(PNR_DIR) NUM_CORES=$(JOBS) \
-	  OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(TOP).v
-	python3 -c "$$PNR_CHECK" $(PNR_DIR)/logs/asap7/*/base
+# the reduced top is past 40,000 cells, so layout takes it unit by unit, each with the one
+# configuration and SDC; a unit's ports are timed as if they were the block's
+PNR_UNITS ?= pcp_irq pcp_regs pcp_queue pcp_select pcp_llr_fe pcp_enc pcp_prof pcp_dma pcp_dec_core
 
-# routed with no violation, and setup and hold met at both corners
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	exit $$status
+
+# synthesis, the stock flow to the final report with the worst paths of each corner, the
+# layout checks, then the routed netlist against the RTL
+pnr_flow = cd $(PNR_DIR)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(LAYOUT_CONFIG) \
+  DESIGN_NAME=$(1) SDC_FILE=$(LAYOUT_SDC) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) NUM_CORES=$(JOBS) \
+  OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/$(1).v
+
+.PHONY: $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=pnr-check-%)
+$(PNR_UNITS:%=pnr-%): pnr-%:
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/eq
+	gatesyn --top $* $(SYNTH_FLAGS) $(DEFINES_pnr) -f $(RTL_F) --stages $(PNR_DIR)/$*/eq/stages \
+	  --stat $(PNR_DIR)/$*/synth_stat.txt -o $(PNR_DIR)/$*/$*.v > $(PNR_DIR)/$*/synth.log 2>&1
+	@grep -F '[FLOW-040]' $(PNR_DIR)/$*/synth.log
+	@! grep -F '[FLOW-042]' $(PNR_DIR)/$*/synth.log
+	gatesyn ref --top $* $(SYNTH_LIBS) -DPCP_MACROS $(DEFINES_pnr) -f $(RTL_F) \
+	  -o $(PNR_DIR)/$*/eq/ref.v --findings $(PNR_DIR)/$*/eq/findings.txt > $(PNR_DIR)/$*/eq/ref.log 2>&1
+	$(call pnr_flow,$*) finish > $(CURDIR)/$(PNR_DIR)/$*/layout.log 2>&1
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check-$* || status=1; \
+	$(MAKE) --no-print-directory eqcheck-$* || status=1; \
+	exit $$status
+
+$(PNR_UNITS:%=pnr-check-%): pnr-check-%:
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=corners \
+	  > $(CURDIR)/$(PNR_DIR)/$*/corners.log 2>&1
+	@python3 -c "$$PNR_CHECK" $(PNR_DIR)/$* | tee $(PNR_DIR)/$*/check.txt
+
+# the reference is written from the same sources as the netlist, beside its synthesis; eqcheck
+# wants its inputs one folder below the folder it runs in
+.PHONY: $(PNR_UNITS:%=eqcheck-%)
+$(PNR_UNITS:%=eqcheck-%): eqcheck-%:
+	cp $(PNR_DIR)/$*/results/asap7/pcp/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
+	printf '%s\n' "input_paths:" "  - ['eq/ref.v', 'eq/ref.v.boxes']" "  - ['eq/routed.v', 'eq/ref.v.boxes']" \
+	  "verilog_design1_top: '$*'" "verilog_design2_top: '$*'" \
+	  "liberty_files: [$$(printf "'%s', " $(call flow_var,LIB_FILES) | sed 's/, $$//')]" \
+	  "mode: replace" "reset: {rst_ni: 0}" "reset_cycles: 2" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
+	  "hints: ['eq/stages']" "threads: $(JOBS)" "budget_wall_s: 3600" \
+	  "report_json: eq/report.json" > $(PNR_DIR)/$*/eq.yaml
+	cd $(PNR_DIR)/$* && eqcheck --config eq.yaml > eq/eqcheck.log 2>&1; \
+	  status=$$?; grep -F 'Verdict' eq/eqcheck.log; echo "eqcheck-$*: exit $$status"; exit $$status
+
+# the reduced top as one netlist for the gate-level tests
+PNR_TOP_DIR := $(PNR_DIR)/top
+
+$(PNR_TOP_DIR)/$(TOP).v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f) $(LAYOUT_SDC)
+	@mkdir -p $(PNR_TOP_DIR)
+	gatesyn --top $(TOP) $(SYNTH_FLAGS) $(DEFINES_pnr) -f $(RTL_F) \
+	  --stat $(PNR_TOP_DIR)/synth_stat.txt -o $@.tmp > $(PNR_TOP_DIR)/synth.log 2>&1
+	@grep -F '[FLOW-040]' $(PNR_TOP_DIR)/synth.log
+	@! grep -F '[FLOW-042]' $(PNR_TOP_DIR)/synth.log
+	mv $@.tmp $@
+
+# gate-level runs of that netlist with the kit's cell models: one top-level test, and a start
+# from unknown state that must leave reset with every handshake and interrupt output known
+GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GATE_MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
+GATE_TEST   ?= decode_small
+
+.PHONY: gates gates-top gates-reset-x
+gates: gates-reset-x gates-top
+
+gates-reset-x: $(PNR_TOP_DIR)/$(TOP).v
+	poppy sim -nospecify --timescale 1ns/1ps $(DEFINES_pnr) +incdir+rtl rtl/pcp_pkg.sv $(GATE_CELLS) \
+	  $(GATE_MACROS) $< dv/gates/pcp_reset_x_tb.sv --top pcp_reset_x_tb > $(PNR_TOP_DIR)/reset_x.log 2>&1 || true
+	@tail -n 3 $(PNR_TOP_DIR)/reset_x.log
+	@grep -qE '^reset-x: [0-9]+ passed, 0 failed$$' $(PNR_TOP_DIR)/reset_x.log
+
+$(PNR_TOP_DIR)/sim/Vpcp_top: $(PNR_TOP_DIR)/$(TOP).v
+	@mkdir -p $(PNR_TOP_DIR)/sim
+	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	  --timescale 1ns/1ps --top-module pcp_top $(DEFINES_pnr) $(GATE_CELLS) $(GATE_MACROS) $< \
+	  -CFLAGS "$(call top_cflags,pnr)" $(addprefix $(CURDIR)/,$(TOP_TB_CPP)) \
+	  --Mdir $(PNR_TOP_DIR)/sim/obj -o ../Vpcp_top > $(PNR_TOP_DIR)/sim/build.log 2>&1 || \
+	  { tail -n 40 $(PNR_TOP_DIR)/sim/build.log; exit 1; }
+
+gates-top: $(PNR_TOP_DIR)/sim/Vpcp_top
+	$< +seed=1 $(GATE_TEST) > $(PNR_TOP_DIR)/sim/run.log 2>&1 || true
+	@grep -E '^\[(PASS|FAIL)\]' $(PNR_TOP_DIR)/sim/run.log || true
+	@grep -qE '^top: [1-9][0-9]* passed, 0 failed$$' $(PNR_TOP_DIR)/sim/run.log
+
+# every net routed (the route step stops otherwise), no router DRC or antenna violation, and
+# setup and hold met at both corners
 define PNR_CHECK
-import json, sys
+import glob, json, sys
+base = glob.glob(f"{sys.argv[1]}/logs/asap7/*/base")[0]
+reports = base.replace("/logs/", "/reports/")
 metrics = {}
 for step in ("5_2_route", "6_report"):
-    metrics.update(json.load(open(f"{sys.argv[1]}/{step}.json")))
-limits = {"detailedroute__route__drc_errors": 0, "detailedroute__antenna__violating__nets": 0}
-bad = [f"{k} = {metrics.get(k)}" for k, v in limits.items() if metrics.get(k) != v]
-bad += [f"{k} = {metrics.get(k)}" for k in ("finish__timing__setup__ws", "finish__timing__hold__ws")
-        if not metrics.get(k, -1) >= 0]
-print("\n".join(bad) or "pnr: routed clean, setup and hold met")
+    metrics.update(json.load(open(f"{base}/{step}.json")))
+bad = [f"{key} = {metrics.get(key)}" for key in ("detailedroute__route__drc_errors",
+       "detailedroute__antenna__violating__nets") if metrics.get(key) != 0]
+print(f"cells {metrics['finish__design__instance__count__stdcell']}, "
+      f"macros {metrics.get('finish__design__instance__count__macros', 0)}, "
+      f"area {metrics['finish__design__instance__area']:.0f} um2, "
+      f"nets {metrics['detailedroute__route__net']}, DRC {metrics['detailedroute__route__drc_errors']}, "
+      f"setup TNS {metrics['finish__timing__setup__tns']}, hold TNS {metrics['finish__timing__hold__tns']}")
+for corner in ("WC", "BC"):
+    for delay, name in (("max", "setup"), ("min", "hold")):
+        text = open(f"{reports}/corner_{corner}_{delay}.json").read()
+        path = json.loads(text[text.index("{"):])["checks"][0]
+        slack = path["slack"] * 1e12
+        print(f"{corner} {name} {slack:.1f} ps, {path['startpoint']} -> {path['endpoint']}")
+        if slack < 0:
+            bad.append(f"{corner} {name} slack {slack:.1f} ps")
+print("\n".join(bad) or "pnr: routed clean, setup and hold met at both corners")
 sys.exit(1 if bad else 0)
 endef
 export PNR_CHECK
