@@ -112,7 +112,7 @@ $(TEST_LOG)/%.rc: FORCE
 	then echo 0 > $@; else echo $$? > $@; fi
 	@cat $(TEST_LOG)/$*.log
 
-# elab, synth and pnr recipes are in tools/synth.mk
+# elab, synth, pnr and the gate-level recipes are in tools/synth.mk
 elab: $(BUILDS:%=elab-%)
 
 mutants:
