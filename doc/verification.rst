@@ -355,7 +355,8 @@ rules.
 
 The decode core's own testbench finds the decode cycles of every job that
 does not wait for the selector equal to the bound. The whole data suite runs
-in about 40 seconds after a build of about two minutes.
+in about 90 seconds on one core after its build, of which the random traffic
+tests take about 32 seconds.
 
 Proofs, coverage and mutants
 ----------------------------
