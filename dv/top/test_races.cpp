@@ -161,7 +161,7 @@ void raise_cause(Bench& b, uint32_t cause) {
 
 }  // namespace
 
-// W1C of each cause landing in every edge around the edge that sets it
+// W1C of each cause at every edge around the edge that sets it
 PCP_TEST(irq_w1c_same_cycle) {
   for (uint32_t cause : {PCP_IRQ_CPL, PCP_IRQ_DEC_RING_ERR, PCP_IRQ_ENC_RING_ERR, PCP_IRQ_CPL_RING_ERR}) {
     test_state().context = cause_name(cause);
