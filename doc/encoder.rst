@@ -117,6 +117,15 @@ the start step, length and stage count of every frame inside its delay line.
 The mask words of a frame wait in a FIFO beside pass 1 and are removed as the
 frame's words leave it.
 
+A frame whose input ends early, because its payload or mask read failed, its
+abort took effect or its mask count differs from K, may already have words in
+pass 1. Such a frame is completed with filler words at one word a cycle, so
+the frames ahead of it leave the passes as usual and the pipeline never
+waits for a word that will not come. Its mask words are drained from the
+FIFO with it, so the next frame is zeroed with its own mask. The frame's
+words are dropped at the end of pass 2 and nothing of it is written. A frame
+that has not entered pass 1 when its input ends never enters it.
+
 .. list-table:: Memories of the default build
    :header-rows: 1
 

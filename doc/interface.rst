@@ -354,9 +354,12 @@ the next read, from entry 0. A read that the room has shortened is issued only
 once the prefetch queue holds fewer than two descriptors, which keeps reads
 long while the next job's descriptor is already on chip.
 
-DEC_CONS advances by one as each descriptor of a read arrives in full with
-OKAY, and the entry may then be reused by software. DEC_CONS therefore counts
-the prefetched descriptors too. The encode ring works the same way with
+DEC_CONS advances by one as each descriptor of a read is accepted into the
+prefetch queue, in the cycle after its last beat is accepted there, and the
+entry may then be reused by software. DEC_CONS therefore counts the
+prefetched descriptors too. A descriptor whose beats have arrived at the AXI4
+port but are still buffered in the DMA is not yet accepted, and DEC_CONS does
+not count it. The encode ring works the same way with
 ENC_EN and ENC_HALT. The two rings share one descriptor reader with one read
 in progress at a time. When both have descriptors to fetch, the reads
 alternate between them, starting with the decode ring after reset.
@@ -402,26 +405,29 @@ The writer holds up to four records and keeps up to four record writes in
 flight. Each record is written at the ring index CPL_PROD plus the number of
 records taken before it and not yet counted, and the responses return in the
 order of the writes. CPL_PROD advances by one, and the CPL cause is raised, for
-each record in turn once that record's own write response has returned OKAY.
-Clearing CPL_EN stops the writing of further records, and the writes in flight
-complete and are counted as usual.
+each record in turn once that record's own write response has returned OKAY
+and no response to an earlier record has failed since the last time the
+records were written again. Clearing CPL_EN stops the writing of further
+records, and the writes in flight complete and are counted under the same
+rule.
 
 Decode jobs complete in the order in which they were fetched, and so do
 encode jobs. Records of the two engines interleave in the order in which the
 jobs finish. When both engines finish in the same cycle, the decode record is
 written first.
 
-If a record write ends with any response other than OKAY, the completion ring
-halts: CPL_HALT is set, the CPL_RING_ERR cause is raised, CPL_PROD stays on the
-failed record, and both engines stall at their next record. The records before
-the failed one are counted and have raised their CPL causes. Every record
-write issued before the failed response returned and behind the failed record
-may already be in memory, but its response, whatever it is, is taken without
-effect. It raises no cause and is not counted. Clearing CPL_EN clears
-CPL_HALT, and when CPL_EN is set again the failed record and the records
-behind it are written again in order, at the same ring indices. A record write
-that fails after CPL_EN was cleared raises the cause but does not set
-CPL_HALT, and its record is written again in the same way.
+If a record write ends with any response other than OKAY, the CPL_RING_ERR
+cause is raised, CPL_PROD stays on the failed record, and both engines stall
+at their next record. If CPL_EN is set in the cycle in which the failed
+response returns, CPL_HALT is set as well. The records before the failed one
+are counted and have raised their CPL causes. Every record write issued
+before the failed response returned and behind the failed record may already
+be in memory, but its response, whatever it is, is taken without effect. It
+raises no cause, is not counted and cannot set CPL_HALT. This rule is the same
+whether CPL_EN is set or cleared. When CPL_EN is next set with CPL_HALT clear
+(clearing CPL_EN clears CPL_HALT), the failed record and the records behind
+it are written again in order, at the same ring indices, and the rule starts
+afresh with them.
 
 Descriptors
 -----------
@@ -600,6 +606,13 @@ waits with the next entry read while it holds two. Every entry read waits for
 the entry before it, so a list of small pieces moves one piece per entry read
 latency.
 
+Every client has a walker of its own, and the entry reads of all walkers
+share read ID 7. A walker that waits for buffer space, for write
+backpressure or for its own entry never holds back another client's walk, so
+the payload list of one encode frame, the output list of the frame before it,
+and the input, combining and result lists of decode jobs progress
+independently.
+
 .. list-table::
    :header-rows: 1
 
@@ -674,7 +687,7 @@ Completion records
    * - 0x06
      - 1
      - ``FLAGS``
-     - bit 0 CRC_OK, bit 1 COMB_UNDEFINED
+     - bit 0 CRC_OK, bit 1 COMB_UNDEFINED, bit 2 COMB_WRITTEN
    * - 0x07
      - 1
      - ``LIST_USED``
@@ -705,12 +718,41 @@ Completion records
      - zero
 
 CRC_OK is set when C is above zero and the selected path's CRC matches. It is
-clear when C is zero. COMB_UNDEFINED is set when a write of the combining
-buffer's write-back received a response other than OKAY. The job then
-completes DMA_ERROR and its combining buffer holds undefined data. The flag is
-clear for every other job. For a job that ends with any status other than OK,
+clear when C is zero. For a job that ends with any status other than OK,
 CRC_OK is clear and the cycle counts hold what was counted until the job
 ended. The cycle counters saturate at 2^32 − 1.
+
+The two combining flags tell software what a combining job left in its
+combining buffer, whatever the job's status. The write-back starts in the
+cycle in which the front end requests its first write of the sums, after the
+last beat of the job's reads (see Stop, idle and abort).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - COMB_WRITTEN
+     - COMB_UNDEFINED
+     - combining buffer
+   * - 0
+     - 0
+     - untouched: the job is not a combining job, or it ended before its
+       write-back started
+   * - 1
+     - 0
+     - holds the new sums: every write of the write-back, and every list
+       entry read of a COMB_SG write-back, returned OKAY
+   * - 0
+     - 1
+     - undefined: the write-back started, and a write or a list entry read
+       returned a response other than OKAY, or the list failed the rules in
+       Scatter lists
+
+A job whose write-back completed keeps COMB_WRITTEN when a later step fails,
+so a result write that fails after the write-back completes DMA_ERROR with
+COMB_WRITTEN set. A job whose write-back failed completes DMA_ERROR, or
+SG_ERROR for a list fault, unless an earlier failure had already set its
+status. The two flags are never set together.
 
 .. list-table:: Status codes
    :header-rows: 1
@@ -766,13 +808,21 @@ stay set until software clears them.
 The error causes are never delayed. The CPL cause can be coalesced. A record
 is counted in the cycle in which its write response has returned OKAY, and it
 stays not yet signalled until the CPL cause is next set. The CPL cause is set
-at the end of a cycle in which either condition holds:
+at the end of a cycle in which any of these conditions holds:
 
 * the records not yet signalled, those counted in this cycle included, number
   at least one and at least ``COALESCE_COUNT``
 * ``COALESCE_TIMEOUT`` is not zero, and at least ``COALESCE_TIMEOUT`` cycles
   have passed since the cycle in which the oldest record not yet signalled was
   counted
+* at least one record is not yet signalled, and the completion ring is full:
+  CPL_PROD, with the records counted in this cycle, minus CPL_CONS as it was at
+  the start of the cycle equals the ring size
+
+The third condition applies whatever the two registers hold. A full ring
+stalls both engines until software advances CPL_CONS, so without it a
+``COALESCE_COUNT`` above the records that fit in the ring, with the timeout at
+zero, would hold back the cause for good.
 
 Setting the cause signals every record counted up to and including that cycle.
 A ``COALESCE_COUNT`` of 0 or 1 sets the cause for every record in the same
@@ -795,9 +845,14 @@ Stop, idle and abort
 
 Setting STOP ends the fetch of new descriptors on both rings once any
 descriptor read in progress has completed. Jobs already fetched, prefetched
-jobs included, run to completion and write their records. IDLE is set when no job is in flight in
-either engine, no record is waiting to be written and no AXI4 burst is
-outstanding. Clearing STOP resumes the fetch.
+jobs included, run to completion and write their records. IDLE is set when
+no job is in flight in either engine, no record is waiting to be written, no
+AXI4 burst is outstanding and the descriptor reader is idle with no re-read
+owed. A re-read is owed from the cycle in which a read of several
+descriptors fails until the re-read of its first descriptor that was not
+accepted has been issued, so IDLE stays clear from that failure until the
+re-read has ended and any job that it brought has written its record. Clearing STOP resumes the
+fetch.
 
 A job is in flight from the arrival of its whole descriptor until its record
 has been written, so an abort can name a fetched job that has not started. A write
@@ -859,7 +914,7 @@ Requests that meet
    * - a write to CPL_CONS while record writes are in flight
      - the writes in flight are not affected; the new value is used from the next cycle on
    * - clearing CPL_EN while record writes are in flight
-     - the writes complete, and those that return OKAY advance CPL_PROD and raise CPL
+     - the writes complete; each that returns OKAY with no failed response ahead of it advances CPL_PROD and raises CPL, and every response behind a failed one is taken without effect
    * - an abort write and the named job beginning its write-back
      - write-back wins, and the job completes with its own status
    * - an abort write and a combining job beginning the write-back of its combining buffer

@@ -111,6 +111,7 @@
 
 #define PCP_CPL_FLAG_CRC_OK         (1u << 0)
 #define PCP_CPL_FLAG_COMB_UNDEFINED (1u << 1)
+#define PCP_CPL_FLAG_COMB_WRITTEN   (1u << 2)
 
 #define PCP_TYPE_DECODE       0u
 #define PCP_TYPE_ENCODE       1u
