@@ -118,7 +118,8 @@ module pcp_top
   logic                 comb_start_ready;
   job_id_t              comb_start_id;
   logic [1:0]           comb_pending;
-  logic [1:0]           comb_error;
+  logic [1:0]           comb_written;
+  status_e [1:0]        comb_status;
   retire_t              retire;
   logic                 profile_flush;
 
@@ -220,7 +221,8 @@ module pcp_top
     .comb_start_ready_o   (comb_start_ready),
     .comb_start_id_i      (comb_start_id),
     .comb_pending_i       (comb_pending),
-    .comb_error_i         (comb_error),
+    .comb_written_i       (comb_written),
+    .comb_status_i        (comb_status),
     .enc_job_valid_o      (enc_job_valid),
     .enc_job_ready_i      (enc_job_ready),
     .enc_job_o            (enc_job),
@@ -326,7 +328,8 @@ module pcp_top
     .comb_start_ready_i (comb_start_ready),
     .comb_start_id_o    (comb_start_id),
     .comb_pending_o     (comb_pending),
-    .comb_error_o       (comb_error),
+    .comb_written_o     (comb_written),
+    .comb_status_o      (comb_status),
     .ch_rd_en_i         (ch_rd_en),
     .ch_rd_buf_i        (ch_rd_buf),
     .ch_rd_addr_i       (ch_rd_addr),

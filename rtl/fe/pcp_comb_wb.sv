@@ -13,10 +13,12 @@ module pcp_comb_wb
   input  dma_req_t                        start_req_i,
   output logic                            idle_o,
 
-  // per channel buffer: write-back not yet done, and its write failed
+  // per channel buffer: write-back not yet done, done with every response OKAY, and the
+  // status of a failed one
   input  logic [1:0]                      clear_i,
   output logic [1:0]                      pending_o,
-  output logic [1:0]                      error_o,
+  output logic [1:0]                      written_o,
+  output status_e [1:0]                   status_o,
 
   // channel buffer read, granted in cycles the decoder leaves the buffer free
   input  logic                            ch_grant_i,
@@ -59,7 +61,8 @@ module pcp_comb_wb
   logic [3:0]            n_log2_q;
   dma_req_t              req_q;
   logic [1:0]            pending_q;
-  logic [1:0]            error_q;
+  logic [1:0]            written_q;
+  status_e [1:0]         status_q;
 
   // words per half buffer and beats per word
   logic [3:0]            half_log2;
@@ -144,7 +147,8 @@ module pcp_comb_wb
       n_log2_q     <= 4'(N_MIN_LOG2);
       req_q        <= '0;
       pending_q    <= '0;
-      error_q      <= '0;
+      written_q    <= '0;
+      status_q     <= {ST_OK, ST_OK};
       rd_more_q    <= 1'b0;
       rd_half_q    <= 1'b0;
       rd_addr_q    <= '0;
@@ -155,7 +159,12 @@ module pcp_comb_wb
     end else begin
       pipe_valid_q <= {pipe_valid_q[RAM_RD_LAT-2:0], issue};
       pipe_half_q  <= {pipe_half_q[RAM_RD_LAT-2:0], rd_half_q};
-      error_q      <= error_q & ~clear_i;
+      written_q    <= written_q & ~clear_i;
+      for (int b = 0; b < 2; b++) begin
+        if (clear_i[b]) begin
+          status_q[b] <= ST_OK;
+        end
+      end
 
       if (issue) begin
         if (rd_addr_q == last_addr) begin
@@ -180,7 +189,8 @@ module pcp_comb_wb
             n_log2_q           <= start_n_log2_i;
             req_q              <= start_req_i;
             pending_q[start_buf_i] <= 1'b1;
-            error_q[start_buf_i]   <= 1'b0;
+            written_q[start_buf_i] <= 1'b0;
+            status_q[start_buf_i]  <= ST_OK;
             rd_more_q          <= 1'b1;
             rd_half_q          <= 1'b0;
             rd_addr_q          <= '0;
@@ -202,7 +212,8 @@ module pcp_comb_wb
           if (wr_done_valid_i) begin
             state_q          <= W_IDLE;
             pending_q[buf_q] <= 1'b0;
-            error_q[buf_q]   <= (wr_done_status_i != ST_OK);
+            written_q[buf_q] <= (wr_done_status_i == ST_OK);
+            status_q[buf_q]  <= wr_done_status_i;
           end
         end
         default: state_q <= W_IDLE;
@@ -215,7 +226,8 @@ module pcp_comb_wb
   assign wr_done_ready_o = (state_q == W_DONE);
   assign idle_o          = (state_q == W_IDLE);
   assign pending_o       = pending_q;
-  assign error_o         = error_q;
+  assign written_o       = written_q;
+  assign status_o        = status_q;
 
   // checks
   `PCP_ASSERT_HANDSHAKE(req_hs_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
@@ -230,6 +242,16 @@ module pcp_comb_wb
   `PCP_ASSERT(pending_busy_a, (pending_q != '0) == (state_q != W_IDLE), clk_i, rst_ni)
   `PCP_ASSERT(clear_idle_a, (clear_i & pending_q) == '0, clk_i, rst_ni)
   `PCP_ASSERT(done_expected_a, wr_done_valid_i |-> (state_q == W_DONE), clk_i, rst_ni)
+  `PCP_ASSERT(done_status_a,
+              wr_done_valid_i |-> (wr_done_status_i inside {ST_OK, ST_DMA_ERROR, ST_SG_ERROR}),
+              clk_i, rst_ni)
+  `PCP_ASSERT(written_done_a, (pending_q & written_q) == '0, clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(status_known_a, status_q, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(start_known_a, start_i, clk_i, rst_ni)
+
+  // a buffer pending or written holds no failure
+  for (genvar b = 0; b < 2; b++) begin : g_outcome
+    `PCP_ASSERT(outcome_a, !(pending_q[b] || written_q[b]) || (status_q[b] == ST_OK), clk_i, rst_ni)
+  end
 
 endmodule

@@ -53,9 +53,11 @@ module pcp_llr_fe
   input  logic                                comb_start_ready_i,
   output job_id_t                             comb_start_id_o,
 
-  // per channel buffer: write-back not yet done, and its write failed
+  // per channel buffer: write-back not yet done, done with every response OKAY, and the
+  // status of a failed one
   output logic [1:0]                          comb_pending_o,
-  output logic [1:0]                          comb_error_o,
+  output logic [1:0]                          comb_written_o,
+  output status_e [1:0]                       comb_status_o,
 
   // channel buffer port for the decode core, RAM_RD_LAT cycles
   input  logic                                ch_rd_en_i,
@@ -325,7 +327,8 @@ module pcp_llr_fe
       .idle_o           (wb_idle),
       .clear_i          ({take_buf && free_buf, take_buf && !free_buf}),
       .pending_o        (comb_pending_o),
-      .error_o          (comb_error_o),
+      .written_o        (comb_written_o),
+      .status_o         (comb_status_o),
       .ch_grant_i       (!(ch_rd_en_i && ch_rd_buf_i == wb_rd_buf)),
       .ch_rd_en_o       (wb_rd_en),
       .ch_rd_buf_o      (wb_rd_buf),
@@ -352,7 +355,8 @@ module pcp_llr_fe
     assign wb_beat_o       = '0;
     assign wb_done_ready_o = 1'b1;
     assign comb_pending_o  = '0;
-    assign comb_error_o    = '0;
+    assign comb_written_o  = '0;
+    assign comb_status_o   = {ST_OK, ST_OK};
 
     // the combining clients are tied off in this build
     logic unused_comb;

@@ -30,7 +30,8 @@ module pcp_queue
   output logic                 comb_start_ready_o,
   input  job_id_t              comb_start_id_i,
   input  logic [1:0]           comb_pending_i,
-  input  logic [1:0]           comb_error_i,
+  input  logic [1:0]           comb_written_i,
+  input  status_e [1:0]        comb_status_i,
 
   // encode path
   output logic                 enc_job_valid_o,
@@ -266,7 +267,8 @@ module pcp_queue
     .dec_done_ready_o (dec_done_ready_o),
     .dec_done_i       (dec_done_i),
     .comb_pending_i   (comb_pending_i),
-    .comb_error_i     (comb_error_i),
+    .comb_written_i   (comb_written_i),
+    .comb_status_i    (comb_status_i),
     .enc_done_valid_i (enc_done_valid_i),
     .enc_done_ready_o (enc_done_ready_o),
     .enc_done_i       (enc_done_i),

@@ -15,7 +15,8 @@ module pcp_queue_cpl
   output logic         dec_done_ready_o,
   input  dec_token_t   dec_done_i,
   input  logic [1:0]   comb_pending_i,
-  input  logic [1:0]   comb_error_i,
+  input  logic [1:0]   comb_written_i,
+  input  status_e [1:0] comb_status_i,
   input  logic         enc_done_valid_i,
   output logic         enc_done_ready_o,
   input  enc_done_t    enc_done_i,
@@ -91,6 +92,7 @@ module pcp_queue_cpl
   logic        dec_valid;
   logic        comb_wait;
   logic        comb_failed;
+  logic        comb_written;
   status_e     dec_status;
   logic        take;
   logic        take_dec;
@@ -125,10 +127,11 @@ module pcp_queue_cpl
 
   // a decode job is done once its combining write-back has reported its last response
   assign comb_wait   = dec_done_i.buf_valid && comb_pending_i[dec_done_i.buf_id];
-  assign comb_failed = dec_done_i.buf_valid && comb_error_i[dec_done_i.buf_id];
+  assign comb_failed = dec_done_i.buf_valid && (comb_status_i[dec_done_i.buf_id] != ST_OK);
+  assign comb_written = dec_done_i.buf_valid && comb_written_i[dec_done_i.buf_id];
   assign dec_valid   = dec_done_valid_i && !comb_wait;
-  assign dec_status  = (comb_failed && dec_done_i.status == ST_OK) ? ST_DMA_ERROR :
-                       dec_done_i.status;
+  assign dec_status  = (comb_failed && dec_done_i.status == ST_OK) ?
+                       comb_status_i[dec_done_i.buf_id] : dec_done_i.status;
 
   // ring space, counted over every record held so far
   assign held       = tail_q - head_q;
@@ -179,6 +182,7 @@ module pcp_queue_cpl
     dec_record.crc_ok        = dec_done_i.crc_ok && (dec_status == ST_OK) &&
                                (dec_done_i.job.crc_len != '0);
     dec_record.comb_undefined = dec_done_i.comb_undefined || comb_failed;
+    dec_record.comb_written  = comb_written && !dec_record.comb_undefined;
     dec_record.list_used     = 8'(dec_done_i.list_used);
     dec_record.attempts      = 8'(dec_done_i.attempts);
     dec_record.ring_index    = dec_done_i.job.ring_index;
