@@ -427,13 +427,21 @@ in progress. A job whose read fails (a response other than OKAY, or a
 scatter-list error) or that is aborted before its write-back begins leaves the
 combining buffer untouched.
 
-The write-back begins in the cycle in which the front end starts it, after
-the last read beat. From that cycle on the job can no longer be aborted, so
-the combining buffer is either untouched or wholly written. If a write of the
-write-back receives any response other than OKAY, the rest of the write-back
-is dropped, the record reports ``COMB_UNDEFINED`` and the job completes
-DMA_ERROR. The buffer then holds undefined data. The record of a combining job
-is written only after the last write response of its write-back.
+The write-back begins in the cycle in which the front end starts it, after the
+last read beat. From that cycle on the job can no longer be aborted, so an
+abort never leaves a partly written combining buffer. When every write of the
+write-back, and every list entry read of a ``COMB_SG`` write-back, has
+returned OKAY, the record reports ``COMB_WRITTEN``. The flag stays set when a
+later step fails, so a result write that fails after the write-back completes
+DMA_ERROR with ``COMB_WRITTEN``. If a write or a list entry read of the
+write-back returns any response other than OKAY, or the list breaks the rules
+in Scatter lists, the rest of the write-back is dropped and the record reports
+``COMB_UNDEFINED``. The buffer then holds undefined data, and the job
+completes DMA_ERROR, or SG_ERROR for a list fault. When the result write of
+the same job fails as well, the record carries the status of the result write.
+A job that ends before its write-back begins reports neither flag. The record
+of a combining job is written only after the last write response of its
+write-back.
 
 A combining job does not start either read until every earlier combining job
 has received the last write response of its write-back or has ended without
