@@ -211,7 +211,12 @@ Submitted submit(DataEnv& env, const std::vector<uint8_t>& frozen, Descriptor d,
   e.check_output = job.model.record.status == ST_OK;
   const size_t out_length = e.check_output ? e.output.size() : 16;
   d.out_addr = env.place({}, out_length, options.out_sg, 3, &e.out);
-  if (buffer && job.model.record.status == ST_OK && !options.fails) buffer->expected = bytes_of(job.model.comb_after);
+  // the model gives no COMB_WRITTEN yet, so the flag comes from the record rules: a combining job
+  // that completes OK has written its sums back
+  if (buffer && job.model.record.status == ST_OK && !options.fails) {
+    buffer->expected = bytes_of(job.model.comb_after);
+    e.record.flags |= PCP_CPL_FLAG_COMB_WRITTEN;
+  }
   job.index = env.put(true, d, e);
   if (options.doorbell) env.doorbell(true);
   return job;
@@ -284,6 +289,16 @@ unsigned beats_of(const Pieces& pieces) {
   return beats;
 }
 
+// the two combining flags of a record against what the test knows the buffer holds
+bool check_comb_flags(const Completion& record, bool written, bool undefined, const std::string& what) {
+  const bool seen_written = record.flags & PCP_CPL_FLAG_COMB_WRITTEN;
+  const bool seen_undefined = record.flags & PCP_CPL_FLAG_COMB_UNDEFINED;
+  return check(seen_written == written && seen_undefined == undefined,
+               "%s: record %s with COMB_WRITTEN %d and COMB_UNDEFINED %d, expected %d and %d", what.c_str(),
+               status_name(record.status).c_str(), int(seen_written), int(seen_undefined), int(written),
+               int(undefined));
+}
+
 // a lone job's record: the buffer holds its sums, written back only after its last read, and
 // no other job touched it
 void finish_one(DataEnv& env, const Monitor& monitor, const Submitted& job, const CombBuffer& buffer,
@@ -291,6 +306,7 @@ void finish_one(DataEnv& env, const Monitor& monitor, const Submitted& job, cons
   env.collect(1, 2000000);
   check_buffer(env, buffer, what);
   const bool wrote = job.model.record.status == ST_OK && build().combine_en;
+  check_comb_flags(env.records.back().c, wrote, false, what);
   const unsigned writes = comb_writes_since(env, job.log_start);
   if (!wrote) {
     check(writes == 0, "%s: %u combining write bursts on a job that ends %s", what.c_str(), writes,
@@ -509,6 +525,7 @@ PCP_TEST(comb_failures) {
     }
     env.collect(1, 2000000);
     if (error >= 0) env.mem.remove_error(error);
+    check_comb_flags(env.records.back().c, false, false, what);
     check_buffer(env, buffer, what + ", after the failed job");
     PCP_CHECK_EQ(comb_writes_since(env, job.log_start), 0, "combining write bursts of the failed job");
     check(buffer.expected == before, "the failed job changed the expected sums");
@@ -552,6 +569,8 @@ PCP_TEST(comb_abort_sweep) {
     env.axil.random_delays = true;
     env.collect(1, 200000);
     const Completion& record = env.records.back().c;
+    check_comb_flags(record, build().combine_en && record.status == ST_OK, false,
+                     std::string(status_name(record.status)) + " combining job");
     if (record.status == ST_ABORTED) {
       ++aborted;
       buffer.expected = before;
@@ -704,6 +723,7 @@ PCP_TEST(comb_write_error) {
     env.collect(1, 2000000);
     if (error >= 0) {
       env.mem.remove_error(error);
+      check_comb_flags(env.records.back().c, false, true, "write-back with a write error");
       check(comb_writes_since(env, job.log_start) > 0, "no combining write-back to fail");
     } else {
       check_buffer(env, buffer, "buffer of a job that never ran");
@@ -713,6 +733,106 @@ PCP_TEST(comb_write_error) {
     rewrite(env, buffer, stored);
     const Submitted again = submit(env, f.frozen, f.desc, transmission(env, f, 1.0), &buffer);
     finish_one(env, monitor, again, buffer, "after the write error");
+  }
+  test_state().context.clear();
+}
+
+// DR-23: the record tells what the combining buffer holds in every outcome, a failure after the
+// write-back, one before it and failures of the write-back itself
+PCP_TEST(comb_record_flags) {
+  DataEnv env;
+  Monitor monitor(env);
+  env.power_on();
+  env.start(3, 3, 4);
+  const int n = 9, length = 1 << n;
+  const SentFrame f = make_frame(env, n, 300, length, 11, false);
+  std::vector<uint8_t> stored(length);
+  for (auto& byte : stored) byte = uint8_t(int(env.rng() % 63) - 31);
+
+  enum Outcome { result_slverr, input_slverr, write_slverr, second_entry_slverr, second_entry_zero };
+  const char* names[] = {"SLVERR on the result write after the write-back",
+                         "SLVERR on the LLR input",
+                         "SLVERR on a write of the write-back",
+                         "SLVERR on the second list entry read of the write-back",
+                         "zero-length second list entry seen by the write-back"};
+  for (Outcome outcome : {result_slverr, input_slverr, write_slverr, second_entry_slverr, second_entry_zero}) {
+    const std::string what = names[outcome];
+    test_state().context = what;
+    const bool walks = outcome == second_entry_slverr || outcome == second_entry_zero;
+    const bool started = outcome != input_slverr;
+    const bool written = outcome == result_slverr;
+    CombBuffer buffer = place_buffer(env, stored, walks || outcome == write_slverr, 3);
+    JobOptions options;
+    options.doorbell = false;
+    options.fails = !written;
+    const Submitted job = submit(env, f.frozen, f.desc, transmission(env, f, 1.0), &buffer, options);
+    const bool runs = job.model.record.status == ST_OK;
+    const std::vector<uint8_t> sums = runs ? bytes_of(job.model.comb_after) : stored;
+
+    // expected record from the record rules and the fault this test injects
+    int error = -1;
+    unsigned entry_reads = 0;
+    if (runs) {
+      Expect& e = expect_of(env, job);
+      e.check_output = false;
+      e.record.status = outcome == second_entry_zero ? ST_SG_ERROR : ST_DMA_ERROR;
+      e.record.flags = written ? PCP_CPL_FLAG_COMB_WRITTEN : started ? PCP_CPL_FLAG_COMB_UNDEFINED : 0;
+      if (outcome == input_slverr) e.record.list_used = e.record.attempts = 0;
+      if (outcome != result_slverr && outcome != input_slverr) e.any_attempts = true;
+      if (outcome == result_slverr) error = env.mem.add_error(e.out.front().first, 1, RESP_SLVERR, false, true);
+      if (outcome == input_slverr) error = env.mem.add_error(job.in_address + length / 2, 16, RESP_SLVERR, true, false);
+      if (outcome == write_slverr) {
+        const auto& piece = buffer.pieces.back();
+        error = env.mem.add_error(piece.first + piece.second / 2, 1, RESP_SLVERR, false, true);
+      }
+
+      // the combining read walks the list first, and the write-back's walk is the second read of
+      // the first entry, so the second entry fails only for the write-back
+      if (walks)
+        env.mem.on_access = [&](const AxiAccess& a) {
+          if (a.write || a.addr != buffer.address || ++entry_reads != 2) return;
+          if (outcome == second_entry_slverr)
+            error = env.mem.add_error(buffer.address + 16, 16, RESP_SLVERR, true, false);
+          else
+            env.mem.wr32(buffer.address + 16 + 8, 0);
+        };
+    }
+    env.doorbell(true);
+    env.collect(1, 2000000);
+    env.mem.on_access = nullptr;
+    if (error >= 0) env.mem.remove_error(error);
+    const unsigned writes = comb_writes_since(env, job.log_start);
+    if (runs) {
+      check_comb_flags(env.records.back().c, written, started && !written, what);
+      if (walks) PCP_CHECK_EQ(entry_reads, 2, "reads of the first list entry, by the combining read and the write-back");
+      if (started)
+        check(writes > 0 || walks, "no combining write-back to fail");
+      else
+        PCP_CHECK_EQ(writes, 0, "combining write bursts of a job whose input read failed");
+    }
+
+    // the buffer holds the sums, the stored bytes, or, after a failed write-back, bytes that only
+    // the write-back's first piece may have changed
+    if (!runs || !started) {
+      check_buffer(env, buffer, what);
+    } else if (written) {
+      buffer.expected = sums;
+      check_buffer(env, buffer, what);
+    } else {
+      buffer.expected = contents(env, buffer);
+      check_buffer(env, buffer, what + ", outside the buffer");
+      if (walks) {
+        const size_t first = buffer.pieces.front().second;
+        check(std::equal(buffer.expected.begin() + first, buffer.expected.end(), stored.begin() + first),
+              "%s: the write-back changed pieces behind the failed list entry", what.c_str());
+      }
+    }
+
+    // software starts the buffer again after a failure, and the next job adds its transmission once
+    if (walks) env.mem.write(buffer.address, sg_image(buffer.entries).data(), 16 * buffer.entries.size());
+    if (!written) rewrite(env, buffer, stored);
+    const Submitted again = submit(env, f.frozen, f.desc, transmission(env, f, 1.0), &buffer);
+    finish_one(env, monitor, again, buffer, what + ", resubmitted");
   }
   test_state().context.clear();
 }
