@@ -211,7 +211,7 @@ Submitted submit(DataEnv& env, const std::vector<uint8_t>& frozen, Descriptor d,
   e.check_output = job.model.record.status == ST_OK;
   const size_t out_length = e.check_output ? e.output.size() : 16;
   d.out_addr = env.place({}, out_length, options.out_sg, 3, &e.out);
-  // the model gives no COMB_WRITTEN yet, so the flag comes from the record rules: a combining job
+  // COMB_WRITTEN from the record rules, which the model's record does not carry: a combining job
   // that completes OK has written its sums back
   if (buffer && job.model.record.status == ST_OK && !options.fails) {
     buffer->expected = bytes_of(job.model.comb_after);
@@ -762,6 +762,7 @@ PCP_TEST(comb_record_flags) {
     const bool started = outcome != input_slverr;
     const bool written = outcome == result_slverr;
     CombBuffer buffer = place_buffer(env, stored, walks || outcome == write_slverr, 3);
+    if (walks && buffer.entries.size() < 2) fatal("combining list of one entry");
     JobOptions options;
     options.doorbell = false;
     options.fails = !written;
