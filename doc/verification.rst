@@ -511,6 +511,15 @@ backpressure on every channel, and reordering and interleaving across IDs.
      - SLVERR on one beat of the write-back, in a buffer of one piece and
        of three pieces, ends DMA_ERROR with COMB_UNDEFINED; after software
        rewrites the buffer the next job is exact
+   * - ``comb_record_flags``
+     - one job for each outcome of the combining flags: SLVERR on the result
+       write after the write-back (DMA_ERROR, COMB_WRITTEN, the sums in the
+       buffer), SLVERR on the LLR input (DMA_ERROR, no flag, the buffer
+       untouched), SLVERR on a write of the write-back, and SLVERR on, or a
+       zero length in, the second list entry as the write-back reads it
+       (DMA_ERROR or SG_ERROR, COMB_UNDEFINED, the pieces behind that entry
+       untouched); each is followed by an exact job on the same buffer
+       (DR-23)
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 
@@ -525,7 +534,11 @@ last entry are unchanged, and no combining write response is outstanding.
 Its write-back begins after its last LLR and combining read has ended. No
 combining read (ID 3) is accepted while a combining write burst (ID 1) is
 outstanding. A job that fails, or that the build does not support, writes no
-combining burst.
+combining burst. COMB_WRITTEN is expected on every combining job that
+completes OK and on no other job of these tests but ``comb_record_flags``'s
+failed result write, and COMB_UNDEFINED on the failed write-backs only. The
+tests set both flags from the record rules of the interface specification
+and the fault they inject.
 
 The reduced builds run as two suites of make test, ``data-nolist`` with the
 list and adaptive tests and ``random_traffic_1``, and ``data-nocombine`` with the
