@@ -464,6 +464,9 @@ module pcp_queue_tb;
   int rd_error_beat [addr_t];
   bit rd_after_burst_error;
   int rd_retries_ok;
+  int rd_error_drop;
+  bit rd_error_once;
+  int rd_delivered [2];
 
   // a request carries one to four whole descriptors of one ring and stops at the ring's end
   function automatic void check_fetch(input dma_req_t req);
@@ -491,6 +494,7 @@ module pcp_queue_tb;
     bit       error_seen;
     int       error_beat;
     int       gap;
+    int       ring;
     rd_req_ready  = 1'b0;
     rd_beat_valid = 1'b0;
     rd_beat       = '0;
@@ -510,15 +514,22 @@ module pcp_queue_tb;
       if (req.len > 32'(DESC_BYTES)) rd_multi_desc++;
       if (req.len == 32'(4 * DESC_BYTES)) rd_four_desc++;
       check_fetch(req);
-      // the dma may drop up to two good beats still buffered ahead of a failed one
+      ring = (req.addr >= ring_base[DEC] &&
+              req.addr - ring_base[DEC] < addr_t'(DESC_BYTES << ring_log2[DEC])) ? DEC : ENC;
+      // the dma may drop up to two good beats still buffered ahead of a failed one, or as many
+      // as a scenario asks for
       error_beat = -1;
       for (int b = 0; b < int'(req.len) / 16 && error_beat < 0; b++) begin
         beat_addr = req.addr + addr_t'(16 * b);
         desc_addr = {beat_addr[63:6], 6'b0};
         if (rd_error_at.exists(desc_addr) &&
             (!rd_error_beat.exists(desc_addr) || rd_error_beat[desc_addr] == int'(beat_addr[5:4]))) begin
-          error_beat = b - urange(0, 2);
+          error_beat = b - ((rd_error_drop >= 0) ? rd_error_drop : urange(0, 2));
           if (error_beat < 0) error_beat = 0;
+          if (rd_error_once) begin
+            rd_error_at.delete(desc_addr);
+            rd_error_beat.delete(desc_addr);
+          end
         end
       end
       error_seen = 0;
@@ -545,6 +556,7 @@ module pcp_queue_tb;
                        status: ST_OK};
         end
         do @(posedge clk); while (!(rd_beat_valid && rd_beat_ready));
+        if (!error_seen && beat_addr[5:4] == 2'd3) rd_delivered[ring]++;
       end
       rd_beat_valid <= 1'b0;
       desc_busy = 0;
@@ -596,6 +608,7 @@ module pcp_queue_tb;
   int         cpl_drop_left;
   int         cpl_stale_left;
   int         cpl_rewind_to;
+  addr_t      cpl_addr_log [$];
 
   initial begin
     wr_req_ready   = 1'b0;
@@ -640,6 +653,7 @@ module pcp_queue_tb;
         cpl_in_data = 1;
         cpl_beat    = 0;
         cpl_requests++;
+        cpl_addr_log.push_back(wr_req.addr);
       end else if (wr_beat_valid && wr_beat_ready) begin
         cpl_cur.record[128*cpl_beat+:128] = wr_beat.data;
         expect_eq(wr_beat.last, cpl_beat, "record beat last flag");
@@ -1042,6 +1056,61 @@ module pcp_queue_tb;
   bit cpl_halt_seen;
   always @(posedge clk) begin
     if (rst_n && queue_status.cpl_halt) cpl_halt_seen = 1;
+  end
+
+  // each consumer index counts only the descriptors that reached the queue whole, and moves
+  // in the cycle after the descriptor's last beat was taken there
+  int cons_late [2];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_delivered = '{0, 0};
+      cons_late    = '{0, 0};
+    end else begin
+      for (int r = DEC; r <= ENC; r++) begin
+        ring_idx_t cons;
+        ring_idx_t lag;
+        cons = (r == DEC) ? queue_status.dec_cons : queue_status.enc_cons;
+        lag  = ring_idx_t'(rd_delivered[r]) - cons;
+        if (lag > 16'd1) begin
+          fail($sformatf("ring %0d: consumer index %0d against %0d descriptors delivered", r, cons,
+                         ring_idx_t'(rd_delivered[r])));
+        end
+        cons_late[r] = (lag != 0) ? cons_late[r] + 1 : 0;
+        if (cons_late[r] > 2) fail($sformatf("ring %0d: consumer index %0d late", r, cons));
+      end
+    end
+  end
+
+  // IDLE sampled in every cycle of a window
+  bit idle_watch;
+  int idle_watch_hits;
+  always @(posedge clk) begin
+    if (rst_n && idle_watch && queue_status.idle) idle_watch_hits++;
+  end
+
+  // software that writes a new descriptor into a decode slot in the cycle in which the
+  // consumer index passes it
+  bit        refill_on;
+  ring_idx_t refill_next;
+  ring_idx_t refill_end;
+  always @(posedge clk) begin
+    if (rst_n && refill_on) begin
+      int    size;
+      int    passed_by;
+      desc_t d;
+      addr_t a;
+      size      = 1 << ring_log2[DEC];
+      passed_by = int'(ring_idx_t'(queue_status.dec_cons - (refill_next - ring_idx_t'(size))));
+      while (refill_next != refill_end && passed_by >= 1 && passed_by <= size) begin
+        d = random_desc(DEC, 0);
+        a = ring_slot_addr(DEC, refill_next, DESC_BYTES);
+        for (int b = 0; b < DESC_BYTES; b++) mem[a + addr_t'(b)] = d[8*b+:8];
+        exp_jobs[DEC].push_back('{desc: d, index: refill_next, status: spec_status(d, DEC)});
+        submitted++;
+        refill_next++;
+        passed_by--;
+      end
+    end
   end
 
   // abort bits seen since the last clear
@@ -2332,6 +2401,183 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  // record addresses against ring indices
+  task automatic expect_record_writes(input ring_idx_t first, input int count, input string what);
+    if (cpl_addr_log.size() != count) begin
+      fail($sformatf("%s: %0d record writes, expected %0d", what, cpl_addr_log.size(), count));
+      return;
+    end
+    foreach (cpl_addr_log[i]) begin
+      expect_eq(cpl_addr_log[i], ring_slot_addr(2, first + ring_idx_t'(i), 32),
+                $sformatf("%s: write %0d address", what, i));
+    end
+  endtask
+
+  // CPL_PROD at 10 with records 10 to 13 in flight, CPL_EN cleared, and the responses OKAY,
+  // SLVERR, OKAY and OKAY
+  task automatic test_cpl_error_enable_cleared();
+    logic [31:0] value;
+    int          writes;
+    int          earlier;
+    int          drops;
+    int          pulses;
+    scenario_begin("record write fails with CPL_EN cleared and four writes in flight");
+    set_traffic(0, 2);
+    do_reset();
+    setup_rings(4, 4, 4);
+    submit_new(DEC, 10);
+    drain(0);
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 10, "CPL_PROD before the case");
+    reg_write(R_IRQ_STATUS, 32'hF);
+
+    writes = cpl_writes;
+    cpl_fail_at = writes + 2;
+    earlier = records;
+    drops = cpl_drops;
+    pulses = cpl_cause_pulses;
+    cpl_addr_log.delete();
+    cpl_hold_response = 1;
+    submit_new(DEC, 2);
+    submit_new(ENC, 2);
+    while (cpl_writes - writes < 4 && cycle - scenario_start < 20000) @(posedge clk);
+    expect_eq(cpl_open.size(), 4, "record writes open");
+    expect_record_writes(16'd10, 4, "writes in flight");
+    reg_write(R_CTRL, CTRL_DEC_EN | CTRL_ENC_EN);
+    cpl_halt_seen = 0;
+    cpl_hold_response = 0;
+    repeat (200) @(posedge clk);
+
+    // the OKAYs behind the failed record neither count nor raise a cause
+    expect_eq(records - earlier, 1, "records counted");
+    expect_eq(cpl_cause_pulses - pulses, 1, "CPL causes");
+    expect_eq(cpl_drops - drops, 2, "responses taken without effect");
+    expect_eq(cpl_writes - writes, 4, "record writes while CPL_EN is clear");
+    expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear");
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 11, "CPL_PROD stays on the failed record");
+    reg_read(R_STATUS, value);
+    expect_eq(value & ST_CPL_HALT_BIT, 0, "CPL_HALT in STATUS");
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & IRQ_CPL_ERR_BIT, IRQ_CPL_ERR_BIT, "CPL_RING_ERR cause");
+
+    // the failed record and those behind it go again to the same indices
+    cpl_addr_log.delete();
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    expect_eq(records - earlier, 4, "records after CPL_EN was set again");
+    if (cpl_seq.size() != 0) fail("records never written again");
+    expect_record_writes(16'd11, 3, "writes after CPL_EN was set again");
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 14, "CPL_PROD after the rewrite");
+    cpl_fail_at = -1;
+    reg_write(R_IRQ_STATUS, 32'hF);
+    scenario_end();
+  endtask
+
+  // STOP set while decode indices 8 to 11 are read, and the read failing at the first beat of
+  // index 8 + position; IDLE stays clear until the re-read's job has written its record
+  task automatic test_stop_reread_idle(input int position);
+    logic [31:0] value;
+    addr_t       bad;
+    int          earlier;
+    scenario_begin($sformatf("STOP during a read of four that fails at descriptor %0d, IDLE in every cycle",
+                             position));
+    set_traffic(3, 2);
+    do_reset();
+    setup_rings(4, 4, 5);
+    submit_new(DEC, 8);
+    drain(0);
+    wait_idle();
+
+    bad = ring_slot_addr(DEC, 16'd8 + ring_idx_t'(position), DESC_BYTES);
+    rd_error_at[bad]   = 1;
+    rd_error_beat[bad] = 0;
+    rd_error_drop      = 0;
+    rd_error_once      = 1;
+    earlier = records;
+    req_addr_log.delete();
+    req_len_log.delete();
+    rd_beat_hold = 1;
+    submit_new(DEC, 4);
+    while (!desc_busy && cycle - scenario_start < 20000) @(posedge clk);
+    idle_watch_hits = 0;
+    idle_watch = 1;
+    reg_write(R_CTRL, CTRL_ALL | CTRL_STOP);
+    rd_beat_hold = 0;
+    while (records - earlier < position + 1 && cycle - scenario_start < 20000) @(posedge clk);
+    idle_watch = 0;
+    expect_eq(idle_watch_hits, 0, "cycles with IDLE set before the re-read's record");
+    expect_eq(records - earlier, position + 1, "records of the read and the re-read");
+    expect_reads(DEC, '{16'd8, 16'd8 + ring_idx_t'(position)}, '{4, 1}, "reads with STOP set");
+    wait_idle();
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 9 + position, "DEC_CONS after the re-read");
+    expect_reads(DEC, '{16'd8, 16'd8 + ring_idx_t'(position)}, '{4, 1}, "reads once idle");
+
+    rd_error_drop = -1;
+    rd_error_once = 0;
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    scenario_end();
+  endtask
+
+  // ring of four at DEC_CONS 4 with DEC_PROD 8: index 6 fails while index 5 is still buffered,
+  // and every slot is written again as soon as the consumer index passes it
+  task automatic test_cons_refill();
+    logic [31:0] value;
+    addr_t       bad;
+    int          earlier;
+    addr_t       addrs [$];
+    int          lens [$];
+    scenario_begin("consumer index at queue entry, slots reused as soon as it passes them");
+    set_traffic(3, 2);
+    do_reset();
+    setup_rings(2, 4, 5);
+    submit_new(DEC, 4);
+    drain(0);
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 4, "DEC_CONS before the case");
+
+    bad = ring_slot_addr(DEC, 16'd6, DESC_BYTES);
+    rd_error_at[bad]   = 1;
+    rd_error_beat[bad] = 0;
+    rd_error_drop      = 4;
+    rd_error_once      = 1;
+    earlier = records;
+    req_addr_log.delete();
+    req_len_log.delete();
+    refill_next = 16'd8;
+    refill_end  = 16'd20;
+    submit_new(DEC, 4);
+    refill_on = 1;
+    while (sw_prod[DEC] != refill_end && cycle - scenario_start < 50000) begin
+      if (sw_prod[DEC] != refill_next) begin
+        sw_prod[DEC] = refill_next;
+        reg_write(R_DEC_RING + R_PROD, 32'(refill_next));
+      end else begin
+        @(posedge clk);
+      end
+    end
+    drain(0);
+    refill_on = 0;
+    expect_eq(records - earlier, 16, "records, one per descriptor");
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 20, "DEC_CONS at the end");
+    void'(ring_reads(DEC, addrs, lens));
+    if (addrs.size() < 2) begin
+      fail($sformatf("%0d decode reads", addrs.size()));
+    end else begin
+      expect_eq(addrs[0], ring_slot_addr(DEC, 16'd4, DESC_BYTES), "failing read address");
+      expect_eq(lens[0], 4 * DESC_BYTES, "failing read length");
+      expect_eq(addrs[1], ring_slot_addr(DEC, 16'd5, DESC_BYTES), "re-read address");
+      expect_eq(lens[1], DESC_BYTES, "re-read length");
+    end
+    rd_error_drop = -1;
+    rd_error_once = 0;
+    scenario_end();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // main
 
@@ -2354,6 +2600,7 @@ module pcp_queue_tb;
     araddr    = '0;
     rready    = 1'b0;
     cpl_fail_at = -1;
+    rd_error_drop = -1;
     ring_log2[0] = 0;
     ring_log2[1] = 0;
     ring_log2[2] = 0;
@@ -2390,6 +2637,10 @@ module pcp_queue_tb;
       test_coalesce();
       test_disable_during_read();
       test_stop_idle();
+      test_cpl_error_enable_cleared();
+      test_stop_reread_idle(0);
+      test_stop_reread_idle(2);
+      test_cons_refill();
       if (pass == 0 && !$test$plusargs("short")) test_index_wrap();
     end
 
