@@ -163,6 +163,7 @@ module pcp_top
   irq_cause_t    irq_enable;
   irq_cause_t    irq_status;
   irq_coalesce_t irq_coalesce;
+  logic          cpl_full;
   logic          unused_axil_prot;
 
   assign unused_axil_prot = ^{s_axil_awprot_i, s_axil_arprot_i};
@@ -206,6 +207,7 @@ module pcp_top
     .dec_abort_req_i      (dec_abort_req),
     .enc_abort_req_i      (enc_abort_req),
     .irq_set_o            (irq_set),
+    .cpl_full_o           (cpl_full),
     .dec_job_valid_o      (dec_job_valid),
     .dec_job_ready_i      (dec_job_ready),
     .dec_job_o            (dec_job),
@@ -256,6 +258,7 @@ module pcp_top
     .clear_i    (irq_clear),
     .enable_i   (irq_enable),
     .coalesce_i (irq_coalesce),
+    .cpl_full_i (cpl_full),
     .status_o   (irq_status),
     .irq_o      (irq_o)
   );

@@ -113,6 +113,7 @@ module pcp_queue_tb;
   irq_cause_t    irq_enable;
   irq_cause_t    irq_status;
   irq_coalesce_t irq_coalesce;
+  logic          cpl_full;
   logic          irq;
 
   logic                 dec_job_valid;
@@ -200,6 +201,7 @@ module pcp_queue_tb;
     .dec_abort_req_i      (dec_abort_req),
     .enc_abort_req_i      (enc_abort_req),
     .irq_set_o            (irq_set),
+    .cpl_full_o           (cpl_full),
     .dec_job_valid_o      (dec_job_valid),
     .dec_job_ready_i      (dec_job_ready),
     .dec_job_o            (dec_job),
@@ -250,6 +252,7 @@ module pcp_queue_tb;
     .clear_i    (irq_clear),
     .enable_i   (irq_enable),
     .coalesce_i (irq_coalesce),
+    .cpl_full_i (cpl_full),
     .status_o   (irq_status),
     .irq_o      (irq)
   );
@@ -958,26 +961,35 @@ module pcp_queue_tb;
   int         coal_count_fires;
   int         coal_timeout_fires;
   int         coal_clear_meets;
+  int         coal_full_fires;
+  ring_idx_t  coal_prod;
   irq_cause_t coal_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_model    = '0;
       coal_waiting = 0;
+      coal_prod    = '0;
     end else begin
       int  next;
       bit  by_count;
       bit  by_time;
+      bit  by_full;
       if (profile_flush) flush_pulses++;
       if (irq_status != irq_model) fail($sformatf("irq status %0h, model %0h", irq_status, irq_model));
       next     = coal_waiting + int'(irq_set.cpl);
       by_count = (next > 0) && (next >= int'(irq_coalesce.count));
       by_time  = (coal_waiting > 0) && (irq_coalesce.timeout != 0) &&
                  (cycle - coal_first >= longint'(irq_coalesce.timeout));
+      // the records counted in this cycle fill the ring, against CPL_CONS before any write
+      coal_prod    = coal_prod + ring_idx_t'(irq_set.cpl);
+      by_full      = (next > 0) &&
+                     (int'(ring_idx_t'(coal_prod - queue_cfg.cpl_cons)) == (1 << ring_log2[2]));
       coal_set     = irq_set;
-      coal_set.cpl = by_count || by_time;
+      coal_set.cpl = by_count || by_time || by_full;
       if (by_count && irq_coalesce.count > 1) coal_count_fires++;
       if (by_time && !by_count) coal_timeout_fires++;
+      if (by_full && !by_count && !by_time) coal_full_fires++;
       if (irq_clear.cpl && irq_set.cpl && !coal_set.cpl) coal_clear_meets++;
       if (coal_set.cpl) begin
         coal_waiting = 0;
@@ -2578,6 +2590,67 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  // COALESCE_COUNT above the completion ring with no timeout: a full ring sets the cause
+  task automatic test_coalesce_full();
+    logic [31:0] value;
+    int          earlier;
+    int          full_fires = coal_full_fires;
+    scenario_begin("coalescing count above the completion ring, timeout off");
+    set_traffic(0, 0);
+    setup_rings(5, 5, 2);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_write(R_IRQ_ENABLE, IRQ_CPL_BIT);
+    reg_write(R_COAL_COUNT, 10);
+    reg_write(R_COAL_TIMEOUT, 0);
+    earlier = records;
+    submit_new(DEC, 3);
+    submit_new(ENC, 3);
+    repeat (400) @(posedge clk);
+    expect_eq(records - earlier, 4, "records in a ring of four");
+    expect_cpl(1, "cause with the ring full");
+    if (!irq) fail("irq_o low with the ring full");
+    reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    repeat (50) @(posedge clk);
+    expect_cpl(0, "cause with the ring still full and nothing new");
+
+    // two records of ten in a ring with room wait, and two more fill it again
+    consume();
+    repeat (300) @(posedge clk);
+    expect_eq(records - earlier, 6, "records after the ring was consumed");
+    expect_cpl(0, "two records waiting in a ring with room");
+    submit_new(DEC, 2);
+    repeat (300) @(posedge clk);
+    expect_eq(records - earlier, 8, "records after two more jobs");
+    expect_cpl(1, "cause with the ring full again");
+    reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    consume();
+
+    // random counts above small rings, with and without a timeout; a count of one at the end
+    // signals whatever waits
+    for (int round = 0; round < 8; round++) begin
+      int size_log2 = urange(0, 3);
+      reg_write(R_CTRL, 32'h0);
+      set_ring(2, size_log2, ring_base[2]);
+      reg_write(R_CTRL, CTRL_ALL);
+      reg_write(R_COAL_COUNT, 32'((1 << size_log2) + urange(1, 8)));
+      reg_write(R_COAL_TIMEOUT, urange(0, 1) ? 32'(urange(1, 60)) : 32'h0);
+      for (int i = 0; i < urange(3, 12); i++) submit_new(i % 2, 1);
+      drain(1);
+      repeat (40) @(posedge clk);
+      reg_write(R_COAL_COUNT, 1);
+      repeat (4) @(posedge clk);
+      if (coal_waiting != 0) fail($sformatf("%0d records left unsignalled", coal_waiting));
+      reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    end
+    if (coal_full_fires - full_fires < 2) fail("the full ring set the cause fewer than twice");
+
+    reg_write(R_COAL_COUNT, 0);
+    reg_write(R_COAL_TIMEOUT, 0);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_write(R_IRQ_ENABLE, 0);
+    scenario_end();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // main
 
@@ -2641,6 +2714,7 @@ module pcp_queue_tb;
       test_stop_reread_idle(0);
       test_stop_reread_idle(2);
       test_cons_refill();
+      test_coalesce_full();
       if (pass == 0 && !$test$plusargs("short")) test_index_wrap();
     end
 

@@ -9,6 +9,7 @@ module pcp_irq
   input  irq_cause_t    clear_i,
   input  irq_cause_t    enable_i,
   input  irq_coalesce_t coalesce_i,
+  input  logic          cpl_full_i,
   output irq_cause_t    status_o,
   output logic          irq_o
 );
@@ -27,13 +28,15 @@ module pcp_irq
   logic [COUNT_W:0]    waiting_next;
   logic                count_hit;
   logic                time_hit;
+  logic                full_hit;
   logic                cpl_fire;
 
   assign waiting_next = (COUNT_W + 1)'(waiting_q) + (COUNT_W + 1)'(set_i.cpl);
   assign count_hit    = (waiting_next != '0) && (waiting_next >= (COUNT_W + 1)'(coalesce_i.count));
   assign time_hit     = (waiting_q != '0) && (coalesce_i.timeout != '0) &&
                         (elapsed_q >= coalesce_i.timeout);
-  assign cpl_fire     = count_hit || time_hit;
+  assign full_hit     = (waiting_next != '0) && cpl_full_i;
+  assign cpl_fire     = count_hit || time_hit || full_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +78,8 @@ module pcp_irq
               (coalesce_i.count <= COUNT_W'(1) && waiting_q == '0) |-> (cpl_fire == set_i.cpl),
               clk_i, rst_ni)
   `PCP_ASSERT(idle_timer_a, (waiting_q == '0) |-> (elapsed_q == '0), clk_i, rst_ni)
+  `PCP_ASSERT(full_signalled_a, cpl_full_i |=> (waiting_q == '0), clk_i, rst_ni)
+  `PCP_ASSERT_KNOWN(full_known_a, cpl_full_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(set_known_a, set_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(clear_known_a, clear_i, clk_i, rst_ni)
 

@@ -12,6 +12,7 @@ module pcp_queue
   input  abort_req_t           dec_abort_req_i,
   input  abort_req_t           enc_abort_req_i,
   output irq_cause_t           irq_set_o,
+  output logic                 cpl_full_o,
 
   // decode path
   output logic                 dec_job_valid_o,
@@ -280,6 +281,7 @@ module pcp_queue
     .cpl_halt_o       (cpl_halt),
     .cpl_written_o    (cpl_written),
     .cpl_error_o      (cpl_error),
+    .ring_full_o      (cpl_full_o),
     .busy_o           (cpl_busy),
     .wr_req_valid_o   (wr_req_valid_o),
     .wr_req_ready_i   (wr_req_ready_i),
@@ -354,6 +356,12 @@ module pcp_queue
   `PCP_ASSERT(dispatch_in_flight_a,
               (dec_count >= CNT_W'(dec_fifo_count)) && (enc_count >= CNT_W'(enc_fifo_count)),
               clk_i, rst_ni)
+  `PCP_ASSERT(dec_cons_at_push_a, (dec_cons != $past(dec_cons)) |-> $past(dec_push), clk_i, rst_ni)
+  `PCP_ASSERT(enc_cons_at_push_a, (enc_cons != $past(enc_cons)) |-> $past(enc_push), clk_i, rst_ni)
+  `PCP_ASSERT(
+    idle_quiet_a,
+    status_o.idle |-> !rd_req_valid_o && !wr_req_valid_o && !dec_job_valid_o && !enc_job_valid_o,
+    clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(dec_done_known_a, dec_done_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(enc_done_known_a, enc_done_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(dma_idle_known_a, dma_idle_i, clk_i, rst_ni)

@@ -32,6 +32,7 @@ module pcp_queue_cpl
   output logic         cpl_halt_o,
   output logic         cpl_written_o,
   output logic         cpl_error_o,
+  output logic         ring_full_o,
   output logic         busy_o,
 
   // dma write client
@@ -106,6 +107,7 @@ module pcp_queue_cpl
   ring_idx_t   ring_mask;
   logic [RING_IDX_W:0] ring_size;
   ring_idx_t   take_fill;
+  ring_idx_t   fill;
   ring_idx_t   send_index;
   ring_idx_t   send_fill;
   logic        can_take;
@@ -309,6 +311,10 @@ module pcp_queue_cpl
   assign cpl_error_o   = resp_error;
   assign busy_o        = (held != '0) || (drop_q != '0) || retire_q.valid;
 
+  // ring full with this cycle's record counted, against CPL_CONS before any write in the cycle
+  assign fill        = prod_q - cfg_i.cpl_cons;
+  assign ring_full_o = resp_ok ? (fill == ring_mask) : ((RING_IDX_W + 1)'(fill) == ring_size);
+
   // assertions
   `PCP_ASSERT_HANDSHAKE(wr_req_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(wr_beat_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
@@ -339,5 +345,10 @@ module pcp_queue_cpl
     resp_ok |-> record_q[head_entry].reserved_14 == '0 && record_q[head_entry].reserved_09 == '0 && record_q[head_entry].reserved_flags == '0,
     clk_i, rst_ni)
   `PCP_ASSERT(retire_decode_only_a, retire_q.valid |-> $past(dec_free_o), clk_i, rst_ni)
+  `PCP_ASSERT(full_no_record_a, ring_full_o |-> !take && !raise, clk_i, rst_ni)
+  `PCP_ASSERT(halt_enabled_a, $rose(halt_q) |-> $past(resp_error) && $past(cfg_i.cpl_en), clk_i,
+              rst_ni)
+  `PCP_ASSERT(rewrite_at_failed_a, resp_error |=> (issue_q == head_q) && (prod_q == $past(prod_q)),
+              clk_i, rst_ni)
 
 endmodule
