@@ -592,6 +592,7 @@ module pcp_queue_tb;
   logic [JOB_SLOTS-1:0] abort_barred [2];
   bit         cpl_busy;
   bit         cpl_hold_response;
+  int         cpl_release_left;
   int         wr_delay_max;
   int         wr_latency;
   int         cpl_fail_at;
@@ -698,7 +699,10 @@ module pcp_queue_tb;
       cpl_cause_pulses += int'(irq_set.cpl);
       expect_eq(irq_set.cpl_ring_err, error, "CPL_RING_ERR cause with a failed record response");
       if (!wr_done_valid || resp_taken) begin
-        if (cpl_open.size() > 0 && cycle >= cpl_open[0].due && !cpl_hold_response) begin
+        // a held response may still be let through one at a time
+        if (cpl_open.size() > 0 && cycle >= cpl_open[0].due &&
+            (!cpl_hold_response || cpl_release_left > 0)) begin
+          if (cpl_hold_response) cpl_release_left--;
           wr_done_valid  <= 1'b1;
           wr_done_status <= cpl_open[0].status;
         end else begin
@@ -2426,14 +2430,16 @@ module pcp_queue_tb;
   endtask
 
   // CPL_PROD at 10 with records 10 to 13 in flight, CPL_EN cleared, and the responses OKAY,
-  // SLVERR, OKAY and OKAY
-  task automatic test_cpl_error_enable_cleared();
+  // SLVERR, OKAY and OKAY; with early set, the last one fails too and CPL_EN is set again while
+  // the two behind the failed record are still held
+  task automatic test_cpl_error_enable_cleared(input bit early);
     logic [31:0] value;
     int          writes;
     int          earlier;
     int          drops;
     int          pulses;
-    scenario_begin("record write fails with CPL_EN cleared and four writes in flight");
+    scenario_begin($sformatf("record write fails with CPL_EN cleared and four writes in flight%s",
+                             early ? ", CPL_EN set again before the last responses" : ""));
     set_traffic(0, 2);
     do_reset();
     setup_rings(4, 4, 4);
@@ -2445,11 +2451,13 @@ module pcp_queue_tb;
 
     writes = cpl_writes;
     cpl_fail_at = writes + 2;
+    if (early) cpl_fail_set[writes + 4] = 1;
     earlier = records;
     drops = cpl_drops;
     pulses = cpl_cause_pulses;
     cpl_addr_log.delete();
     cpl_hold_response = 1;
+    cpl_release_left = 0;
     submit_new(DEC, 2);
     submit_new(ENC, 2);
     while (cpl_writes - writes < 4 && cycle - scenario_start < 20000) @(posedge clk);
@@ -2457,32 +2465,46 @@ module pcp_queue_tb;
     expect_record_writes(16'd10, 4, "writes in flight");
     reg_write(R_CTRL, CTRL_DEC_EN | CTRL_ENC_EN);
     cpl_halt_seen = 0;
-    cpl_hold_response = 0;
-    repeat (200) @(posedge clk);
+    cpl_addr_log.delete();
+    if (early) begin
+      cpl_release_left = 2;
+      repeat (100) @(posedge clk);
+      expect_eq(cpl_open.size(), 2, "responses held behind the failed record");
+      reg_write(R_CTRL, CTRL_ALL);
+      repeat (100) @(posedge clk);
+      expect_eq(cpl_writes - writes, 6, "rewrites while two responses are held");
+      expect_eq(records - earlier, 1, "records counted before the held responses");
+      cpl_hold_response = 0;
+    end else begin
+      cpl_hold_response = 0;
+      repeat (200) @(posedge clk);
 
-    // the OKAYs behind the failed record neither count nor raise a cause
-    expect_eq(records - earlier, 1, "records counted");
-    expect_eq(cpl_cause_pulses - pulses, 1, "CPL causes");
-    expect_eq(cpl_drops - drops, 2, "responses taken without effect");
-    expect_eq(cpl_writes - writes, 4, "record writes while CPL_EN is clear");
-    expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear");
-    reg_read(R_CPL_RING + R_PROD, value);
-    expect_eq(value, 11, "CPL_PROD stays on the failed record");
-    reg_read(R_STATUS, value);
-    expect_eq(value & ST_CPL_HALT_BIT, 0, "CPL_HALT in STATUS");
+      // the responses behind the failed record neither count nor raise a cause
+      expect_eq(records - earlier, 1, "records counted");
+      expect_eq(cpl_cause_pulses - pulses, 1, "CPL causes");
+      expect_eq(cpl_drops - drops, 2, "responses taken without effect");
+      expect_eq(cpl_writes - writes, 4, "record writes while CPL_EN is clear");
+      expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear");
+      reg_read(R_CPL_RING + R_PROD, value);
+      expect_eq(value, 11, "CPL_PROD stays on the failed record");
+      reg_read(R_STATUS, value);
+      expect_eq(value & ST_CPL_HALT_BIT, 0, "CPL_HALT in STATUS");
+      reg_write(R_CTRL, CTRL_ALL);
+    end
     reg_read(R_IRQ_STATUS, value);
     expect_eq(value & IRQ_CPL_ERR_BIT, IRQ_CPL_ERR_BIT, "CPL_RING_ERR cause");
 
     // the failed record and those behind it go again to the same indices
-    cpl_addr_log.delete();
-    reg_write(R_CTRL, CTRL_ALL);
     drain(0);
     expect_eq(records - earlier, 4, "records after CPL_EN was set again");
+    expect_eq(cpl_drops - drops, 2, "responses taken without effect");
+    expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear at the failure");
     if (cpl_seq.size() != 0) fail("records never written again");
     expect_record_writes(16'd11, 3, "writes after CPL_EN was set again");
     reg_read(R_CPL_RING + R_PROD, value);
     expect_eq(value, 14, "CPL_PROD after the rewrite");
     cpl_fail_at = -1;
+    cpl_fail_set.delete();
     reg_write(R_IRQ_STATUS, 32'hF);
     scenario_end();
   endtask
@@ -2710,7 +2732,8 @@ module pcp_queue_tb;
       test_coalesce();
       test_disable_during_read();
       test_stop_idle();
-      test_cpl_error_enable_cleared();
+      test_cpl_error_enable_cleared(0);
+      test_cpl_error_enable_cleared(1);
       test_stop_reread_idle(0);
       test_stop_reread_idle(2);
       test_cons_refill();
