@@ -966,6 +966,7 @@ module pcp_queue_tb;
   int         coal_timeout_fires;
   int         coal_clear_meets;
   int         coal_full_fires;
+  int         coal_full_cons_meets;
   ring_idx_t  coal_prod;
   irq_cause_t coal_set;
 
@@ -994,6 +995,9 @@ module pcp_queue_tb;
       if (by_count && irq_coalesce.count > 1) coal_count_fires++;
       if (by_time && !by_count) coal_timeout_fires++;
       if (by_full && !by_count && !by_time) coal_full_fires++;
+      if (by_full && u_regs.write_en && u_regs.waddr_q == 10'((R_CPL_RING + R_CONS) >> 2)) begin
+        coal_full_cons_meets++;
+      end
       if (irq_clear.cpl && irq_set.cpl && !coal_set.cpl) coal_clear_meets++;
       if (coal_set.cpl) begin
         coal_waiting = 0;
@@ -2750,9 +2754,12 @@ module pcp_queue_tb;
     if (cpl_open_peak < int'(CPL_OPEN_MAX)) fail($sformatf("at most %0d record writes open", cpl_open_peak));
     if (prod_during_fetch == 0) fail("no producer write met a descriptor read");
     if (cons_during_record == 0) fail("no CPL_CONS write met a record write");
+    if (coal_full_fires == 0) fail("no cause set by a full completion ring alone");
+    if (coal_full_cons_meets == 0) fail("no CPL_CONS write met a cause set by a full ring");
     scenario_end();
 
-    $display("cycles: %0d", cycle);
+    $display("cycles: %0d, full-ring causes %0d, of them against a CPL_CONS write %0d", cycle,
+             coal_full_fires, coal_full_cons_meets);
     $display("queue: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "queue testbench failed");
     $finish;
