@@ -751,8 +751,9 @@ last beat of the job's reads (see Stop, idle and abort).
 A job whose write-back completed keeps COMB_WRITTEN when a later step fails,
 so a result write that fails after the write-back completes DMA_ERROR with
 COMB_WRITTEN set. A job whose write-back failed completes DMA_ERROR, or
-SG_ERROR for a list fault, unless an earlier failure had already set its
-status. The two flags are never set together.
+SG_ERROR for a list fault, unless the job failed in another way too (a
+failed read or result write), whose status the record then carries. The two
+flags are never set together.
 
 .. list-table:: Status codes
    :header-rows: 1
