@@ -817,8 +817,8 @@ at the end of a cycle in which any of these conditions holds:
   have passed since the cycle in which the oldest record not yet signalled was
   counted
 * at least one record is not yet signalled, and the completion ring is full:
-  CPL_PROD, with the records counted in this cycle, minus CPL_CONS as it was at
-  the start of the cycle equals the ring size
+  CPL_PROD, with the records counted in this cycle, minus the CPL_CONS in
+  force in this cycle equals the ring size
 
 The third condition applies whatever the two registers hold. A full ring
 stalls both engines until software advances CPL_CONS, so without it a
@@ -833,9 +833,9 @@ A timeout of T sets the cause T cycles later than the oldest record alone
 would have set it, so a timeout of 1 delays it by one cycle. The reset values
 give one CPL cause per record.
 
-Writes to ``COALESCE_COUNT`` and ``COALESCE_TIMEOUT`` take effect in the cycle
-in which ``s_axil_bvalid_o`` is raised for them, and in every later cycle the
-two conditions are evaluated with the new values. A write neither discards
+Writes to ``COALESCE_COUNT``, ``COALESCE_TIMEOUT`` and CPL_CONS take effect
+in the cycle in which ``s_axil_bvalid_o`` is raised for them, and in that
+cycle and every later one the conditions are evaluated with the new values. A write neither discards
 the records not yet signalled nor restarts the timeout, so a count lowered to
 the number of records waiting, or a timeout lowered below the time already
 waited, sets the cause in that cycle. Clearing CPL in IRQ_STATUS, or CPL_EN
@@ -913,7 +913,7 @@ Requests that meet
    * - a write to DEC_PROD or ENC_PROD while a read of that ring is in progress
      - the read in progress keeps the number of descriptors it was issued for; the new value is used for the next fetch decision, from the next cycle on
    * - a write to CPL_CONS while record writes are in flight
-     - the writes in flight are not affected; the new value is used from the next cycle on
+     - the writes in flight are not affected; the new value is used from the cycle in which ``s_axil_bvalid_o`` is raised for the write
    * - clearing CPL_EN while record writes are in flight
      - the writes complete; each that returns OKAY with no failed response ahead of it advances CPL_PROD and raises CPL, and every response behind a failed one is taken without effect
    * - an abort write and the named job beginning its write-back
