@@ -125,6 +125,8 @@ struct Job {
   bool wb_started = false;
   bool wrote = false;
   uint64_t wr_done_cycle = 0;
+  uint64_t cancel_cycle = 0;    // first cancel of one of the job's reads, 0 for none
+  uint64_t done_cycle = 0;
   bool done = false;
 };
 
@@ -137,6 +139,8 @@ struct Knobs {
   int token_gap = 3;    // one in token_gap cycles has no token
   int done_stall = 3;
   int wr_open = 4;      // write transfers the dma holds open at once
+  int cancel_hold = -1; // cycles without a beat from a cancel to the transfer's final beat, -1 for 0 to 5
+                        // cycles of beats going on
 };
 
 class Bench {
@@ -225,6 +229,7 @@ class Bench {
     bool final_separate = false;
     bool ended = false;
     int cancel_wait = -1;
+    bool hold = false;       // no beat until the cancel wait ends
     Job* job = nullptr;
     int presented = 0;       // 0 none, 1 data beat, 2 final beat
   };
@@ -271,6 +276,7 @@ class Bench {
     valid = false;
     c.presented = 0;
     if (!c.busy || !allow) return;
+    if (c.hold && c.cancel_wait > 0) return;
     if (c.cancel_wait == 0 && !c.ended) {
       c.final_status = pcp::ST_ABORTED;
       c.final_separate = true;
@@ -440,6 +446,8 @@ class Bench {
       if (j->wrote) fail(name + ": an aborted job issued its output write");
     } else if (status != pcp::ST_DMA_ERROR && status != pcp::ST_SG_ERROR) {
       if (j->wrote) fail(name + ": a failed job wrote output");
+    } else if (j->mask_buf.fault != FAULT_NONE || j->pay_buf.fault != FAULT_NONE) {
+      if (j->wrote) fail(name + ": a job whose read failed wrote output");
     }
   }
 
@@ -566,13 +574,14 @@ class Bench {
                          get_bits(d.mask_req_o, 0, 1), true);
     if (preq) start_read(pay_rd_, get_bits(d.pay_req_o, 33, 64), uint32_t(get_bits(d.pay_req_o, 1, 32)),
                          get_bits(d.pay_req_o, 0, 1), false);
-    if (mask_rd_.busy && d.mask_cancel_o && mask_rd_.cancel_wait < 0) {
-      mask_rd_.cancel_wait = rnd(6);
-      stats_.cancels++;
-    }
-    if (pay_rd_.busy && d.pay_cancel_o && pay_rd_.cancel_wait < 0) {
-      pay_rd_.cancel_wait = rnd(6);
-      stats_.cancels++;
+    for (ReadClient* c : {&mask_rd_, &pay_rd_}) {
+      bool cancel = c == &mask_rd_ ? d.mask_cancel_o : d.pay_cancel_o;
+      if (c->busy && cancel && c->cancel_wait < 0) {
+        c->hold = knobs_.cancel_hold >= 0;
+        c->cancel_wait = c->hold ? knobs_.cancel_hold : int(rnd(6));
+        if (c->job && !c->job->cancel_cycle) c->job->cancel_cycle = cycle_;
+        stats_.cancels++;
+      }
     }
     uint32_t wbeat_copy[5];
     for (int w = 0; w < 5; w++) wbeat_copy[w] = d.wr_beat_o[w];
@@ -590,6 +599,7 @@ class Bench {
         inflight_.pop_front();
         check_done(j, d);
         j->done = true;
+        j->done_cycle = cycle_;
         by_id_[j->id] = nullptr;
         abort_level_ &= ~(1u << j->id);
       }
@@ -1248,6 +1258,109 @@ void test_reset_in_flight(Result& r, uint64_t seed) {
   report(r, "reset with frames in flight", b, b.failures_ == 0);
 }
 
+// frames whose input ends early, between frames that must encode exactly
+enum EarlyEnd { END_PAYLOAD, END_MASK, END_ABORT, END_INVALID };
+
+const char* early_end_name(EarlyEnd cause) {
+  switch (cause) {
+    case END_PAYLOAD:
+      return "payload read error";
+    case END_MASK:
+      return "mask read error";
+    case END_ABORT:
+      return "abort";
+    default:
+      return "mask weight not K";
+  }
+}
+
+// dense codes of the given lengths, the victim with an arbitrary mask and the others reliability-ordered
+std::vector<Job*> add_sequence(Bench& b, const std::vector<int>& lengths, int victim) {
+  std::vector<Job*> list;
+  for (size_t i = 0; i < lengths.size(); i++)
+    list.push_back(add_shape(b, dense_shape(b.rng_, lengths[i]), int(i) == victim));
+  return list;
+}
+
+// end the job's input at fraction `at` of its reads, of its mask or of its latency
+void end_early(Bench& b, Job* j, EarlyEnd cause, double at, int latency) {
+  size_t mask_beats = (pcp::mask_bytes(j->desc) + 15) / 16;
+  size_t pay_beats = (pcp::encode_in_bytes(j->desc) + 15) / 16;
+  int n = 1 << j->desc.n_log2;
+  switch (cause) {
+    case END_PAYLOAD:
+      j->pay_buf.fault = FAULT_DMA;
+      j->pay_buf.fault_beat = int(at * double(pay_beats));
+      break;
+    case END_MASK:
+      j->mask_buf.fault = FAULT_DMA;
+      j->mask_buf.fault_beat = int(at * double(mask_beats));
+      break;
+    case END_ABORT:
+      j->abort_after = int(at * double(latency));
+      break;
+    case END_INVALID: {
+      std::vector<uint8_t> frozen = pcp::unpack_bits(j->mask, unsigned(n));
+      frozen[std::min(n - 1, int(at * double(n)))] ^= 1;
+      j->mask = pcp::pack_bits(frozen);
+      for (size_t k = 0; k < j->mask.size(); k++) b.mem_.write(j->mask_buf.addr + k, j->mask[k]);
+      pcp::Build build;
+      build.lanes = kLanes;
+      build.n_max_log2 = kNMaxLog2;
+      j->expect = pcp::encode_job(j->desc, 0, j->mask, j->payload, build);
+      if (j->expect.record.status != pcp::ST_INVALID) b.fail("model does not mark the mask INVALID");
+      break;
+    }
+  }
+}
+
+// the job's input ends part way through its frame while the frame ahead is still in the passes, and
+// the other client's read, once cancelled, returns no beat for cancel_wait cycles before it ends.
+// The frames around it must be exact, it must end with its own status and write nothing, and the
+// frame ahead must leave the passes without waiting for the cancelled read
+void test_early_end(Result& r, uint64_t seed, EarlyEnd cause, const std::string& setup,
+                    const std::vector<int>& lengths, const std::vector<int>& victims) {
+  const int cancel_wait = 3000;
+  Bench b(seed);
+  b.knobs_ = Knobs{2, 0, 0, 4, 12, 0, 0};
+  b.knobs_.cancel_hold = cancel_wait;
+  b.reset();
+  int rounds = 0, ended = 0, cancelled = 0;
+  for (int v : victims) {
+    int latency = 0;
+    std::vector<double> points = {0.6};
+    if (cause == END_ABORT) {
+      std::vector<Job*> probe = add_sequence(b, lengths, v);
+      if (!b.run(400000)) break;
+      latency = int(probe[v]->wb_cycle - probe[v]->accept_cycle);
+      points = {0.1, 0.3, 0.5, 0.7, 0.9};
+    } else if (cause == END_INVALID) {
+      points = {0.0, 0.6};
+    }
+    for (double at : points) {
+      std::vector<Job*> list = add_sequence(b, lengths, v);
+      Job* victim = list[v];
+      end_early(b, victim, cause, at, latency);
+      bool ok = b.run(400000);
+      rounds++;
+      if (!ok) break;
+      if (b.expected_status(victim) != pcp::ST_OK) ended++;
+      if (victim->cancel_cycle && v > 0) {
+        cancelled++;
+        Job* ahead = list[v - 1];
+        if (ahead->done_cycle >= victim->cancel_cycle + uint64_t(cancel_wait))
+          b.fail("job " + std::to_string(ahead->index) + " ahead of job " + std::to_string(victim->index) +
+                 " completed " + std::to_string(ahead->done_cycle - victim->cancel_cycle) +
+                 " cycles after the cancel, behind the cancelled read");
+      }
+    }
+    if (b.failures_) break;
+  }
+  printf("  %d rounds, %d ended early, %d with a cancelled read\n", rounds, ended, cancelled);
+  if (ended == 0) b.fail("no job ended early");
+  report(r, std::string("early end, ") + early_end_name(cause) + ", " + setup, b, b.failures_ == 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1283,6 +1396,19 @@ int main(int argc, char** argv) {
       [&] { test_write_error_overlap(r, seed + 19); },
       [&] { test_short_hidden_response(r, seed + 20); },
   };
+  {
+    const int m = kNMaxLog2;
+    const std::vector<int> mixed = {m, m - 1, 5, m, 10, m - 2, 6, 8};
+    for (EarlyEnd cause : {END_PAYLOAD, END_MASK, END_ABORT, END_INVALID}) {
+      uint64_t base = seed + 30 + 4 * uint64_t(cause);
+      tests.push_back([&, cause, base] {
+        test_early_end(r, base, cause, "N=" + std::to_string(1 << m), {m, m, m, m}, {1});
+      });
+      tests.push_back([&, cause, base] { test_early_end(r, base + 1, cause, "N=256", std::vector<int>(8, 8), {3}); });
+      tests.push_back([&, cause, base] { test_early_end(r, base + 2, cause, "N=32", std::vector<int>(8, 5), {3}); });
+      tests.push_back([&, cause, base, mixed] { test_early_end(r, base + 3, cause, "mixed lengths", mixed, {2, 3, 5}); });
+    }
+  }
   for (int n_log2 : {5, 8, 10, 12, 15}) {
     if (n_log2 > kNMaxLog2) continue;
     tests.push_back([&, n_log2] {

@@ -2,11 +2,12 @@ ENC_BUILD := $(BUILD)/enc
 ENC_SEED ?= 1
 ENC_COVERAGE ?=
 VERILATOR ?= verilator
+VERILATOR_JOBS ?= 0
 
 ENC_RTL := rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/common/pcp_crc_par.sv \
   $(shell cat rtl/enc/enc.f)
 ENC_DEPS := $(ENC_RTL) rtl/pcp_assert.svh rtl/enc/enc.f dv/enc/tb.mk dv/common/port_bits.h dv/model/pcp_model.cpp dv/model/pcp_model.h
-ENC_VFLAGS := --cc --exe --build -j 0 --assert $(ENC_COVERAGE) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
+ENC_VFLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert $(ENC_COVERAGE) --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Irtl
 # state that reset does not clear starts random
 ENC_RUN_FLAGS = +seed=$(ENC_SEED) +verilator+rand+reset+2 +verilator+seed+$(ENC_SEED) $(if $(FAIL_FAST),+fail_fast)
 
