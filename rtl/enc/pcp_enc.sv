@@ -53,6 +53,9 @@ module pcp_enc
 
   job_t    [JOB_SLOTS-1:0] jobs;
   status_e [JOB_SLOTS-1:0] status;
+  logic    [JOB_SLOTS-1:0] stopped;
+  logic    [JOB_SLOTS-1:0] dropped;
+  logic                    drop_clear;
 
   logic          dispatch;
   job_id_t       dispatch_id;
@@ -65,6 +68,10 @@ module pcp_enc
   job_id_t       finish_id;
   logic          skip;
   job_id_t       skip_id;
+  logic          mask_release;
+  job_id_t       mask_release_id;
+  logic          pay_release;
+  job_id_t       pay_release_id;
 
   job_id_t       mask_job_id;
   job_id_t       mask_xfer_id;
@@ -130,8 +137,16 @@ module pcp_enc
     .finish_i       (finish),
     .finish_id_i    (finish_id),
     .skip_i         (skip),
-    .skip_id_i      (skip_id)
+    .skip_id_i      (skip_id),
+    .mask_release_i    (mask_release),
+    .mask_release_id_i (mask_release_id),
+    .pay_release_i     (pay_release),
+    .pay_release_id_i  (pay_release_id)
   );
+
+  for (genvar id = 0; id < JOB_SLOTS; id++) begin : g_stopped
+    assign stopped[id] = (status[id] != ST_OK);
+  end
 
   // mask read, N / 8 bytes
   assign mask_n_log2    = jobs[mask_job_id].n_log2;
@@ -159,7 +174,9 @@ module pcp_enc
     .out_valid_o   (mask_valid),
     .out_ready_i   (mask_ready),
     .out_data_o    (mask_data),
-    .report_o      (mask_report)
+    .report_o      (mask_report),
+    .release_o     (mask_release),
+    .release_id_o  (mask_release_id)
   );
 
   // payload read, ceil((K - C) / 8) bytes
@@ -189,7 +206,9 @@ module pcp_enc
     .out_valid_o   (pay_valid),
     .out_ready_i   (pay_ready),
     .out_data_o    (pay_data),
-    .report_o      (pay_report)
+    .report_o      (pay_report),
+    .release_o     (pay_release),
+    .release_id_o  (pay_release_id)
   );
 
   // crc over the payload
@@ -236,14 +255,18 @@ module pcp_enc
 
   // both transform passes
   pcp_enc_xform u_xform (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (uword_valid),
-    .in_ready_o  (uword_ready),
-    .in_i        (uword),
-    .out_valid_o (xword_valid),
-    .out_ready_i (xword_ready),
-    .out_o       (xword)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .in_valid_i      (uword_valid),
+    .in_ready_o      (uword_ready),
+    .in_i            (uword),
+    .stop_i          (stopped),
+    .dropped_o       (dropped),
+    .drop_clear_i    (drop_clear),
+    .drop_clear_id_i (wr_job_id),
+    .out_valid_o     (xword_valid),
+    .out_ready_i     (xword_ready),
+    .out_o           (xword)
   );
 
   // rate matching
@@ -257,6 +280,7 @@ module pcp_enc
     .job_n_log2_i   (jobs[pack_job_id].n_log2),
     .job_e_i        (jobs[pack_job_id].e_len),
     .job_puncture_i (jobs[pack_job_id].flags.puncture),
+    .job_dropped_i  (dropped[pack_job_id]),
     .in_valid_i     (xword_valid),
     .in_ready_o     (xword_ready),
     .in_i           (xword),
@@ -281,6 +305,7 @@ module pcp_enc
     .job_req_i        (wr_job_req),
     .job_stop_i       (status[wr_job_id] != ST_OK),
     .job_abort_i      (abort_i[wr_job_id]),
+    .job_dropped_i    (dropped[wr_job_id]),
     .beat_valid_i     (beat_valid),
     .beat_ready_o     (beat_ready),
     .beat_i           (beat),
@@ -299,7 +324,8 @@ module pcp_enc
     .finish_o         (finish),
     .finish_id_o      (finish_id),
     .skip_o           (skip),
-    .skip_id_o        (skip_id)
+    .skip_id_o        (skip_id),
+    .drop_clear_o     (drop_clear)
   );
 
   `PCP_ASSERT_HANDSHAKE(mask_req_hs_a, mask_req_valid_o, mask_req_ready_i, mask_req_o, clk_i,

@@ -33,7 +33,13 @@ module pcp_enc_jobs
   input  logic                          finish_i,
   input  job_id_t                       finish_id_i,
   input  logic                          skip_i,
-  input  job_id_t                       skip_id_i
+  input  job_id_t                       skip_id_i,
+
+  // each read client has handed on the job's last beat
+  input  logic                          mask_release_i,
+  input  job_id_t                       mask_release_id_i,
+  input  logic                          pay_release_i,
+  input  job_id_t                       pay_release_id_i
 );
 
   localparam int unsigned ORDER_CNT_W = $clog2(JOB_SLOTS + 1);
@@ -43,6 +49,8 @@ module pcp_enc_jobs
   logic    [JOB_SLOTS-1:0] active_q;
   logic    [JOB_SLOTS-1:0] finished_q;
   logic    [JOB_SLOTS-1:0] wb_started_q;
+  logic    [JOB_SLOTS-1:0] mask_held_q;
+  logic    [JOB_SLOTS-1:0] pay_held_q;
   logic    [JOB_SLOTS-1:0][31:0] cycles_q;
 
   logic                    accept;
@@ -90,7 +98,10 @@ module pcp_enc_jobs
     .count_o     (order_count)
   );
 
-  assign order_pop = order_valid && finished_q[order_head] && (!done_valid_q || done_ready_i);
+  // a job whose frame was dropped can finish before its reads have ended, and its id is kept
+  // until they have, so that a cancel in flight still sees the job's status
+  assign order_pop = order_valid && finished_q[order_head] && !mask_held_q[order_head]
+                  && !pay_held_q[order_head] && (!done_valid_q || done_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,6 +124,8 @@ module pcp_enc_jobs
     logic    hit_finish;
     logic    hit_wb_start;
     logic    hit_pop;
+    logic    hit_mask_release;
+    logic    hit_pay_release;
     logic    abortable;
     status_e raised;
 
@@ -121,6 +134,8 @@ module pcp_enc_jobs
                           (skip_i && (skip_id_i == job_id_t'(id)));
     assign hit_wb_start = wb_start_i && (wb_start_id_i == job_id_t'(id));
     assign hit_pop      = order_pop && (order_head == job_id_t'(id));
+    assign hit_mask_release = mask_release_i && (mask_release_id_i == job_id_t'(id));
+    assign hit_pay_release  = pay_release_i && (pay_release_id_i == job_id_t'(id));
     assign abortable    = active_q[id] && !finished_q[id] && !wb_started_q[id] && !hit_wb_start;
 
     // errors of the same cycle win over an abort, and an abort meeting the write-back start loses
@@ -145,14 +160,24 @@ module pcp_enc_jobs
         active_q[id]     <= 1'b0;
         finished_q[id]   <= 1'b0;
         wb_started_q[id] <= 1'b0;
+        mask_held_q[id]  <= 1'b0;
+        pay_held_q[id]   <= 1'b0;
         cycles_q[id]     <= '0;
       end else if (hit_accept) begin
         status_q[id]     <= accept_status;
         active_q[id]     <= 1'b1;
         finished_q[id]   <= (accept_status != ST_OK);
         wb_started_q[id] <= 1'b0;
+        mask_held_q[id]  <= (accept_status == ST_OK);
+        pay_held_q[id]   <= (accept_status == ST_OK);
         cycles_q[id]     <= '0;
       end else begin
+        if (hit_mask_release) begin
+          mask_held_q[id] <= 1'b0;
+        end
+        if (hit_pay_release) begin
+          pay_held_q[id] <= 1'b0;
+        end
         if (active_q[id] && status_q[id] == ST_OK) begin
           status_q[id] <= raised;
         end
@@ -182,6 +207,8 @@ module pcp_enc_jobs
                 !hit_wb_start || (active_q[id] && !finished_q[id] && !wb_started_q[id]), clk_i,
                 rst_ni)
     `PCP_ASSERT(wb_start_ok_a, !hit_wb_start || (status_q[id] == ST_OK), clk_i, rst_ni)
+    `PCP_ASSERT(mask_release_held_a, !hit_mask_release || mask_held_q[id], clk_i, rst_ni)
+    `PCP_ASSERT(pay_release_held_a, !hit_pay_release || pay_held_q[id], clk_i, rst_ni)
   end
 
   assign jobs_o   = job_q;

@@ -17,6 +17,7 @@ module pcp_enc_pack
   input  logic [3:0]    job_n_log2_i,
   input  logic [15:0]   job_e_i,
   input  logic          job_puncture_i,
+  input  logic          job_dropped_i,
 
   input  logic          in_valid_i,
   output logic          in_ready_o,
@@ -36,6 +37,7 @@ module pcp_enc_pack
   logic                 id_ready;
   logic                 id_pop;
   logic [15:0]          base_q;
+  logic                 inside_q;
 
   logic [16:0]          keep_lo;
   logic [16:0]          keep_hi;
@@ -101,14 +103,17 @@ module pcp_enc_pack
     end
   end
 
-  assign in_ready_o = id_valid && s1_ready;
-  assign id_pop     = in_valid_i && in_ready_o && in_i.eof;
+  // a job whose frame was dropped has no words here and is passed over
+  assign in_ready_o = id_valid && !job_dropped_i && s1_ready;
+  assign id_pop     = (in_valid_i && in_ready_o && in_i.eof) || (id_valid && job_dropped_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q <= '0;
+      base_q   <= '0;
+      inside_q <= 1'b0;
     end else if (in_valid_i && in_ready_o) begin
-      base_q <= (in_i.sof ? 16'd0 : base_q) + 16'(LANES);
+      base_q   <= (in_i.sof ? 16'd0 : base_q) + 16'(LANES);
+      inside_q <= !in_i.eof;
     end
   end
 
@@ -198,6 +203,7 @@ module pcp_enc_pack
   );
 
   `PCP_ASSERT(dispatch_room_a, !dispatch_i || id_ready, clk_i, rst_ni)
+  `PCP_ASSERT(dropped_not_started_a, !(id_valid && job_dropped_i) || !inside_q, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `PCP_ASSERT(count_range_a, 32'(count_q) <= BUF_W, clk_i, rst_ni)
   `PCP_ASSERT(buffer_clean_a, (buf_q & ({BUF_W{1'b1}} << count_q)) == '0, clk_i, rst_ni)

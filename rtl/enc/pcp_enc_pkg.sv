@@ -51,6 +51,7 @@ package pcp_enc_pkg;
     logic       sof;
     logic       eof;
     logic [3:0] n_log2;
+    job_id_t    id;
   } enc_uword_t;
 
   // codeword word leaving the second pass

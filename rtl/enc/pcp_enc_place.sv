@@ -50,6 +50,7 @@ module pcp_enc_place
     logic        sof;
     logic        eof;
     logic [3:0]  n_log2;
+    job_id_t     id;
   } word_tag_t;
 
   typedef logic [LANES-1:0][PREFIX_W-1:0] prefix_t;
@@ -281,7 +282,12 @@ module pcp_enc_place
   always_ff @(posedge clk_i) begin
     if (s3_fire) begin
       s4_mask_q   <= s3_mask_q;
-      s4_tag_q    <= '{sof: s3_frame_q.sof, eof: s3_frame_q.eof, n_log2: s3_frame_q.n_log2};
+      s4_tag_q    <= '{
+          sof: s3_frame_q.sof,
+          eof: s3_frame_q.eof,
+          n_log2: s3_frame_q.n_log2,
+          id: s3_frame_q.id
+        };
       s4_prefix_q <= s3_prefix_q;
       s4_window_q <= window;
     end
@@ -311,6 +317,7 @@ module pcp_enc_place
       out_q.sof    <= s4_tag_q.sof;
       out_q.eof    <= s4_tag_q.eof;
       out_q.n_log2 <= s4_tag_q.n_log2;
+      out_q.id     <= s4_tag_q.id;
     end
   end
 

@@ -37,7 +37,11 @@ module pcp_enc_rd
   input  logic                 out_ready_i,
   output beat_t                out_data_o,
 
-  output enc_report_t          report_o
+  output enc_report_t          report_o,
+
+  // the job's last beat has been handed on
+  output logic                 release_o,
+  output job_id_t              release_id_o
 );
 
   typedef struct packed {
@@ -175,6 +179,9 @@ module pcp_enc_rd
   assign out_in   = padding ? '0 : beat_i.data;
   assign rec_done = rec_valid && !draining && (sent_q == rec_head.beats);
   assign rec_pop  = rec_done;
+
+  assign release_o    = rec_pop;
+  assign release_id_o = rec_head.id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -17,6 +17,7 @@ module pcp_enc_wr
   input  dma_req_t      job_req_i,
   input  logic          job_stop_i,
   input  logic          job_abort_i,
+  input  logic          job_dropped_i,
 
   input  logic          beat_valid_i,
   output logic          beat_ready_o,
@@ -41,7 +42,8 @@ module pcp_enc_wr
   output logic          finish_o,
   output job_id_t       finish_id_o,
   output logic          skip_o,
-  output job_id_t       skip_id_o
+  output job_id_t       skip_id_o,
+  output logic          drop_clear_o
 );
 
   typedef enum logic [1:0] {
@@ -59,6 +61,7 @@ module pcp_enc_wr
   logic      id_pop;
   logic      beat_fire;
   logic      frame_end;
+  logic      pass_over;
 
   logic      resp_push;
   logic      resp_room;
@@ -82,6 +85,9 @@ module pcp_enc_wr
     .count_o     ()
   );
 
+  // a job whose frame was dropped before the writer has no beats and ends at once
+  assign pass_over = (state_q == WR_IDLE) && id_valid && job_dropped_i;
+
   // a failed or aborted job's beats are dropped, but once the request is out its beats must follow
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,7 +98,7 @@ module pcp_enc_wr
       req_shown_q <= (state_q == WR_REQ);
       unique case (state_q)
         WR_IDLE: begin
-          if (id_valid && beat_valid_i) begin
+          if (id_valid && !job_dropped_i && beat_valid_i) begin
             if (job_stop_i || job_abort_i) begin
               state_q <= WR_DROP;
             end else if (resp_room) begin
@@ -134,9 +140,10 @@ module pcp_enc_wr
 
   assign frame_end = (beat_fire && beat_i.last) ||
                      ((state_q == WR_DROP) && beat_valid_i && beat_i.last);
-  assign id_pop    = frame_end;
-  assign skip_o    = (state_q == WR_DROP) && beat_valid_i && beat_i.last;
-  assign skip_id_o = job_id_o;
+  assign id_pop       = frame_end || pass_over;
+  assign skip_o       = ((state_q == WR_DROP) && beat_valid_i && beat_i.last) || pass_over;
+  assign skip_id_o    = job_id_o;
+  assign drop_clear_o = pass_over;
 
   // jobs whose request was taken, in order, waiting for their write response
   assign resp_push = wr_req_valid_o && wr_req_ready_i;
@@ -175,6 +182,7 @@ module pcp_enc_wr
               !wr_done_valid_i || wr_done_status_i inside {ST_OK, ST_DMA_ERROR, ST_SG_ERROR},
               clk_i, rst_ni)
   `PCP_ASSERT(job_present_a, (state_q == WR_IDLE) || id_valid, clk_i, rst_ni)
+  `PCP_ASSERT(no_dropped_beat_a, (state_q == WR_IDLE) || !job_dropped_i, clk_i, rst_ni)
   `PCP_ASSERT(finish_apart_a, !(finish_o && skip_o && (finish_id_o == skip_id_o)), clk_i, rst_ni)
   `PCP_ASSERT(request_after_check_a, wb_start_valid_o |-> $past
                                      (state_q == WR_IDLE && !job_abort_i && !job_stop_i), clk_i,
