@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -1325,15 +1326,22 @@ void test_early_end(Result& r, uint64_t seed, EarlyEnd cause, const std::string&
   b.knobs_ = Knobs{2, 0, 0, 4, 12, 0, 0};
   b.knobs_.cancel_hold = cancel_wait;
   b.reset();
+  // short frames need the end at many points to land part way through one of them
+  bool short_frames = *std::max_element(lengths.begin(), lengths.end()) <= 10;
   int rounds = 0, ended = 0, cancelled = 0;
   for (int v : victims) {
     int latency = 0;
     std::vector<double> points = {0.6};
+    if (short_frames && cause != END_INVALID) points = {0.0, 0.3, 0.6, 0.9};
     if (cause == END_ABORT) {
       std::vector<Job*> probe = add_sequence(b, lengths, v);
       if (!b.run(400000)) break;
       latency = int(probe[v]->wb_cycle - probe[v]->accept_cycle);
       points = {0.1, 0.3, 0.5, 0.7, 0.9};
+      if (short_frames) {
+        points.clear();
+        for (int k = 1; k < 40; k++) points.push_back(k / 40.0);
+      }
     } else if (cause == END_INVALID) {
       points = {0.0, 0.6};
     }
