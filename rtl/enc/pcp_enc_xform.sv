@@ -108,9 +108,8 @@ module pcp_enc_xform
     end
   end
 
-  // A stopped frame with words in the first pass is completed with filler words, one a step, so
-  // the frames ahead leave without waiting for words its reads may never deliver. Its remaining
-  // input words, and every word of a stopped frame that has not entered, are taken and thrown away.
+  // a stopped frame is filled out with zero words, one a step, so the frames ahead never wait
+  // for its reads, and the input words of stopped frames are thrown away
   assign in_stop    = stop_q[in_i.id];
   assign filling    = !boundary_q && stop_q[entry_id_q];
   assign skip_frame = in_valid_i && in_stop && in_i.sof;
@@ -344,9 +343,8 @@ module pcp_enc_xform
   assign out_push    = step && pass2_slot.valid && !end_drop;
   assign end_dropped = frame_pop && end_drop;
 
-  // A dropped frame waits here until the writer ends its job in order. It is shown only once its
-  // last input word has been taken, because the job's id must not be reused while words of it are
-  // still on their way here.
+  // a dropped frame is shown to the packer and the writer only once its last input word is in,
+  // because its job id must not be reused while words of the job are still on the way here
   assign in_fire = in_valid_i && in_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
