@@ -4,12 +4,13 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
 FORMAL_RTL_queue_track := rtl/regs/pcp_queue_track.sv
 FORMAL_RTL_prof_cache  := rtl/prof/pcp_prof_cache.sv
+FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
