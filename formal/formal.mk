@@ -4,16 +4,21 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
 FORMAL_RTL_queue_track := rtl/regs/pcp_queue_track.sv
 FORMAL_RTL_prof_cache  := rtl/prof/pcp_prof_cache.sv
 FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
+FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv \
+                          rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
+
+# the list manager is proved at N = 32 with 8 lanes, the smallest build
+FORMAL_DEFS_list := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
 
 FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(proof).prove.result \
                         $(FORMAL_BUILD)/$(proof).cover.result)
@@ -53,7 +58,7 @@ $(FORMAL_BUILD)/%.cover.result: FORCE
 
 # a run passes when the simulator exits cleanly after the testbench's closing line
 $(FORMAL_BUILD)/sim/%.result: FORCE
-	@if $(SIM) +incdir+rtl rtl/pcp_pkg.sv $(FORMAL_RTL_$*) formal/pcp_$*_props.sv \
+	@if $(SIM) +incdir+rtl $(FORMAL_DEFS_$*) rtl/pcp_pkg.sv $(FORMAL_RTL_$*) formal/pcp_$*_props.sv \
 	    formal/pcp_$*_props_tb.sv --top pcp_$*_props_tb --seed $(FORMAL_SEED) \
 	    > $(FORMAL_BUILD)/sim/$*.log 2>&1 && grep -q '^$*: ' $(FORMAL_BUILD)/sim/$*.log; then \
 	  echo "$* sim: PASS, $$(grep '^$*: ' $(FORMAL_BUILD)/sim/$*.log | tail -n 1 | cut -d' ' -f2-)"; \
