@@ -115,7 +115,7 @@ module pcp_queue_cpl_props
 
   logic unused_out;
 
-  assign unused_out = ^{dec_free, enc_free, free_index, retire, busy, wr_req.sg};
+  assign unused_out = ^{retire.slots, busy, wr_req.sg};
 
   // ring geometry
   logic [RING_IDX_W:0] ring_size;
@@ -126,6 +126,9 @@ module pcp_queue_cpl_props
 
   // records taken and not yet counted, by sequence; tag and ring index identify each one
   logic [31:0]      taken_tag_q   [RECORDS];
+  logic             taken_enc_q   [RECORDS];
+  logic             taken_bv_q    [RECORDS];
+  logic             taken_bid_q   [RECORDS];
   ring_idx_t        taken_index_q [RECORDS];
   logic [SEQ_W-1:0] take_ptr_q;
   logic [SEQ_W:0]   held_q;
@@ -242,6 +245,9 @@ module pcp_queue_cpl_props
     if (take) begin
       taken_tag_q[take_ptr_q]   <= take_tag;
       taken_index_q[take_ptr_q] <= take_index;
+      taken_enc_q[take_ptr_q]   <= enc_done_ready_o;
+      taken_bv_q[take_ptr_q]    <= dec_done_ready_o && dec_buf_valid_i;
+      taken_bid_q[take_ptr_q]   <= dec_done_ready_o && dec_buf_id_i;
     end
     if (new_req) begin
       wq_index_q[wq_tail_q[WQ_W-2:0]] <= req_index;
@@ -304,6 +310,41 @@ module pcp_queue_cpl_props
 
   assign complete_o = (wq_complete != '0);
 
+  // the job tables hear of each counted record once: its ring index, and for a decode job the
+  // retire of its channel buffer in the next cycle
+  logic      front_enc;
+  logic      front_bv;
+  logic      front_bid;
+  ring_idx_t front_ring_index;
+  logic      retire_due_q;
+  logic      retire_bv_q;
+  logic      retire_bid_q;
+  logic      free_ok;
+  logic      retire_ok;
+
+  assign front_enc        = taken_enc_q[count_ptr];
+  assign front_bv         = taken_bv_q[count_ptr];
+  assign front_bid        = taken_bid_q[count_ptr];
+  assign front_ring_index = taken_index_q[count_ptr];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_due_q <= 1'b0;
+      retire_bv_q  <= 1'b0;
+      retire_bid_q <= 1'b0;
+    end else begin
+      retire_due_q <= counted && !front_enc;
+      retire_bv_q  <= front_bv;
+      retire_bid_q <= front_bid;
+    end
+  end
+
+  assign free_ok   = (dec_free == (counted && !front_enc)) && (enc_free == (counted && front_enc)) &&
+                     (!counted || (free_index == front_ring_index));
+  assign retire_ok = (retire.valid == retire_due_q) &&
+                     (!retire_due_q || ((retire.buf_valid == retire_bv_q) &&
+                                        (!retire_bv_q || (retire.buf_id == retire_bid_q))));
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -359,6 +400,11 @@ module pcp_queue_cpl_props
   take_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !take || take_room);
 
+  free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_ok && retire_ok);
+  comb_done_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !dec_done_ready_o || !dec_buf_valid_i || !comb_pending_i[dec_buf_id_i]);
+
   four_open_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     (wq_open == WQ_W'(OPEN_MAX)) && resp_hs);
   full_ring_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -410,6 +456,10 @@ module pcp_queue_cpl_props
     cpl_halt_o == halt_q);
   take_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     take |-> take_room);
+  free_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    free_ok && retire_ok);
+  comb_done_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dec_done_ready_o && dec_buf_valid_i) |-> !comb_pending_i[dec_buf_id_i]);
 `endif
 
   // inductive strengthening on the writer's state
@@ -441,7 +491,10 @@ module pcp_queue_cpl_props
     for (int unsigned e = 0; e < RECORDS; e++) begin
       if ((SEQ_W'(SEQ_W'(e) - SEQ_W'(u_cpl.head_q)) < SEQ_W'(held_q)) || (held_q == POS_W'(RECORDS)))
       begin
-        if ((u_cpl.record_q[e].tag != taken_tag_q[e]) ||
+        if ((u_cpl.info_q[e].encode != taken_enc_q[e]) ||
+            (!taken_enc_q[e] && ((u_cpl.info_q[e].buf_valid != taken_bv_q[e]) ||
+                                 (taken_bv_q[e] && (u_cpl.info_q[e].buf_id != taken_bid_q[e])))) ||
+            (u_cpl.record_q[e].tag != taken_tag_q[e]) ||
             (u_cpl.record_q[e].ring_index != taken_index_q[e])) begin
           records_ok = 1'b0;
         end
@@ -494,7 +547,7 @@ module pcp_queue_cpl_props
   end
 
   state_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (u_cpl.prod_q == counted_q) && (u_cpl.halt_q == halt_q) && (rtl_held == held_q) &&
+    (u_cpl.retire_q.valid == retire_due_q) && (u_cpl.prod_q == counted_q) && (u_cpl.halt_q == halt_q) && (rtl_held == held_q) &&
     (take_ptr_q == SEQ_W'(u_cpl.tail_q)) && (held_q <= POS_W'(RECORDS)) &&
     (rtl_flight <= held_q) && ((RING_IDX_W + 1)'(held_q) <= ring_size) &&
     ((RING_IDX_W + 1)'(ring_idx_t'(counted_q + ring_idx_t'(held_q) - cons_q)) <= ring_size) &&
