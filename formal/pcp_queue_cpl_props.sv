@@ -55,6 +55,7 @@ module pcp_queue_cpl_props
   ring_idx_t    free_index;
   retire_t      retire;
   logic         busy;
+  logic         ring_full;
 
   always_comb begin
     cfg                    = '0;
@@ -101,6 +102,7 @@ module pcp_queue_cpl_props
     .cpl_halt_o       (cpl_halt_o),
     .cpl_written_o    (cpl_written_o),
     .cpl_error_o      (cpl_error_o),
+    .ring_full_o      (ring_full),
     .busy_o           (busy),
     .wr_req_valid_o   (wr_req_valid_o),
     .wr_req_ready_i   (wr_req_ready_i),
@@ -115,7 +117,7 @@ module pcp_queue_cpl_props
 
   logic unused_out;
 
-  assign unused_out = ^{retire.slots, busy, wr_req.sg};
+  assign unused_out = ^{retire.slots, busy, ring_full, wr_req.sg};
 
   // ring geometry
   logic [RING_IDX_W:0] ring_size;
