@@ -695,10 +695,106 @@ Proofs, coverage and mutants
 
 ``make formal`` proves ordering, exclusive ownership, no loss and bounded
 progress on small configurations of the FIFO, the round-robin arbiter, the
-job tracker, the profile cache, the DMA buffer and the read-channel credits.
-Every proof is a full proof, and each has a cover run that shows its
-constraints still reach the interesting cases. ``make formal-sim`` runs the
-same properties as concurrent assertions under random stimulus.
+job tracker, the profile cache, the DMA buffer, the read-channel credits, the
+completion writer and the list manager. Every proof is a full proof by
+k-induction, and each has a cover run that shows its constraints still reach
+the interesting cases. ``make formal-sim`` runs the same properties as
+concurrent assertions under random stimulus, and fails when its stimulus
+reaches a cover too rarely.
+
+The completion writer is proved with its four records and four writes in
+flight, free done tokens, free CPL_EN and write responses of any status.
+Software is modelled by a ring of 2, 4 or 8 records whose place and size stay
+fixed, and a CPL_CONS that moves forward one record at a time up to CPL_PROD.
+A write response comes only for a write whose last beat has been sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``req_order_a``, ``req_held_a``
+     - each record write is raised while CPL_EN is set and CPL_HALT is clear,
+       at the ring index after the previous one, or at CPL_PROD after a failed
+       response, and only for a record held
+   * - ``beat_issued_a``, ``beat_record_a``
+     - every beat follows its request, and the first beat carries the tag and
+       ring index of the record taken for that ring index
+   * - ``count_a``, ``count_place_a``
+     - CPL_PROD advances, and the CPL cause is raised, exactly for an OKAY
+       response to a write issued since the last failure, and that write was
+       at CPL_PROD; the cause CPL_RING_ERR is raised exactly for a failed
+       response to such a write, whether CPL_EN is set or cleared
+   * - ``halt_a``
+     - CPL_HALT is set by a counted failure while CPL_EN is set, and cleared
+       by clearing CPL_EN
+   * - ``take_a``, ``comb_done_a``
+     - a done token is taken only with CPL_EN set, CPL_HALT clear, fewer than
+       four records held and room in the ring, and a decode token only once
+       its combining write-back has ended
+   * - ``free_a``
+     - each counted record frees its job once, with its ring index, and a
+       decode record retires its channel buffer once in the next cycle
+   * - ``resp_taken_a``, ``open_a``
+     - every write response is taken when it arrives, and at most four
+       writes are open
+
+The list manager is proved in the smallest build, N = 32 with 8 lanes, at a
+list size of 4. Node results, candidate metrics and penalties are free. The
+sequencer is modelled by rounds: after a start, every active path issues the
+same step once, in path order, and a list phase is commanded only between
+rounds and only while the unit is idle. The pointer property keeps a live bit
+for each path, kind (alpha, left beta, right beta) and stage. A step of path
+p sets p's own bits for what it writes and clears them for every other path
+that points at p's slot there, and a candidate step copies the bits with the
+pointer rows. The survivor order is proved in a task of its own
+(``prove_sort``), and the task for the other properties (``prove_paths``)
+assumes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``survivors_a``
+     - at every candidate step the valid candidates are the 2A candidates of
+       the A active paths, min(L, 2A) survive, and the survivors are the
+       lowest keys (metric, index) in rank order
+   * - ``rows_moved_a``
+     - each survivor takes the pointer row of the path it came from
+   * - ``ptr_point_a``, ``ptr_live_set_a``, ``ptr_live_rows_a``
+     - a step points what it writes at the issuing path's own slot, the
+       issuing path's other pointers are live, and between rounds every
+       pointer of every active path is live
+   * - ``phase_span_a``
+     - a list phase is busy from the cycle after its command for RES_LAT plus
+       CAND cycles a candidate step, with the step counts of the Leaf rules
+   * - ``abort_drain_a``, ``abort_still_a``
+     - from CAND cycles after an abort until the next start the unit is idle,
+       writes no path table and takes no node result
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - proof
+     - engine
+     - depth
+     - run time on one core
+   * - ``queue_cpl`` prove
+     - smtbmc with yices
+     - k-induction, 3
+     - 12 s
+   * - ``list`` prove_sort
+     - smtbmc with yices
+     - k-induction, 3
+     - SORT_TIME
+   * - ``list`` prove_paths
+     - smtbmc with yices
+     - k-induction, 3
+     - 16 s
 
 ``make coverage`` builds the Verilator suites with line and branch coverage
 and reports the RTL alone, per unit and in total, with the exclusions of

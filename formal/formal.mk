@@ -20,8 +20,11 @@ FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/p
 # the list manager is proved at N = 32 with 8 lanes, the smallest build
 FORMAL_DEFS_list := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
 
-FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(proof).prove.result \
-                        $(FORMAL_BUILD)/$(proof).cover.result)
+# the list manager proves the survivor order first, and its other properties assume it
+FORMAL_TASKS_list := prove_sort prove_paths cover
+
+FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
+                        $(FORMAL_BUILD)/$(proof).$(task).result))
 FORMAL_SIM_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/sim/%.result)
 
 # closing line over the result files of one target; a missing result counts as failed
@@ -50,11 +53,9 @@ formal-sim:
 	@-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_SIM_RESULTS)
 	@$(call FORMAL_SUMMARY,formal-sim,$(FORMAL_SIM_RESULTS))
 
-$(FORMAL_BUILD)/%.prove.result: FORCE
-	@formal/prove.sh $* prove $(FORMAL_BUILD) > $@ || true
-
-$(FORMAL_BUILD)/%.cover.result: FORCE
-	@formal/prove.sh $* cover $(FORMAL_BUILD) > $@ || true
+# one task of one proof, named PROOF.TASK
+$(FORMAL_BUILD)/%.result: FORCE
+	@formal/prove.sh $(basename $*) $(patsubst .%,%,$(suffix $*)) $(FORMAL_BUILD) > $@ || true
 
 # a run passes when the simulator exits cleanly after the testbench's closing line
 $(FORMAL_BUILD)/sim/%.result: FORCE

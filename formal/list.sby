@@ -1,12 +1,15 @@
 [tasks]
-prove
+prove_sort
+prove_paths
 cover
 
 [options]
-prove: mode prove
-prove: depth 2
+prove_sort: mode prove
+prove_sort: depth 2
+prove_paths: mode prove
+prove_paths: depth 3
 cover: mode cover
-cover: depth 40
+cover: depth 32
 timeout 300
 
 [engines]
@@ -15,6 +18,8 @@ smtbmc yices
 [script]
 read_slang -D FORMAL -D PCP_N_MAX_LOG2=5 -D PCP_LANES=8 -I rtl rtl/pcp_pkg.sv rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv pcp_list_props.sv --top pcp_list_props
 prep -top pcp_list_props
+prove_sort: chformal -remove pcp_list_props/rows_moved_a pcp_list_props/ptr_live_set_a pcp_list_props/ptr_point_a pcp_list_props/ptr_live_rows_a pcp_list_props/phase_span_a pcp_list_props/abort_drain_a pcp_list_props/abort_still_a pcp_list_props/rounds_h
+prove_paths: chformal -assert2assume pcp_list_props/survivors_a pcp_list_props/prune_h pcp_list_props/cand_h
 
 [files]
 rtl

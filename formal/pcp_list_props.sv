@@ -473,8 +473,7 @@ module pcp_list_props
   abort_step_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     abort_i && (u_list.phase_q == 2'd2) && (u_list.cycle_q == 2'd1));
   shared_slot_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    set_valid_i && (set_path_i == path_t'(1)) && (ptr[2].alpha[1] == path_t'(1)) &&
-    (set_writes[0][1]));
+    set_valid_i && ((live_q & ~live_d) != '0) && (active_o == active_t'(2)));
 `else
   start_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> (!busy_o && !set_valid_i && !cmd_valid_i && !res_valid_i));
