@@ -4,7 +4,7 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
@@ -13,12 +13,16 @@ FORMAL_RTL_prof_cache  := rtl/prof/pcp_prof_cache.sv
 FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
 FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv \
                           rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv
+FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv \
+                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_fe.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
 
-# the list manager is proved at N = 32 with 8 lanes, the smallest build
-FORMAL_DEFS_list := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+# the smallest builds: N = 32 with 8 lanes for the list manager, and N = 64 with the 16 lanes
+# that the front end needs
+FORMAL_DEFS_list   := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+FORMAL_DEFS_llr_fe := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
 
 # the list manager proves the survivor order first, and its other properties assume it
 FORMAL_TASKS_list := prove_sort prove_paths cover
