@@ -696,7 +696,8 @@ Proofs, coverage and mutants
 ``make formal`` proves ordering, exclusive ownership, no loss and bounded
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
-completion writer and the list manager. Every proof is a full proof by
+completion writer, the list manager and the channel buffers of the LLR front
+end. Every proof is a full proof by
 k-induction, and each has a cover run that shows its constraints still reach
 the interesting cases. ``make formal-sim`` runs the same properties as
 concurrent assertions under random stimulus, and fails when its stimulus
@@ -724,8 +725,8 @@ A write response comes only for a write whose last beat has been sent.
    * - ``count_a``, ``count_place_a``
      - CPL_PROD advances, and the CPL cause is raised, exactly for an OKAY
        response to a write issued since the last failure, and that write was
-       at CPL_PROD; the cause CPL_RING_ERR is raised exactly for a failed
-       response to such a write, whether CPL_EN is set or cleared
+       at CPL_PROD. CPL_RING_ERR is raised exactly for a failed response to
+       such a write. Both hold whether CPL_EN is set or cleared.
    * - ``halt_a``
      - CPL_HALT is set by a counted failure while CPL_EN is set, and cleared
        by clearing CPL_EN
@@ -770,10 +771,41 @@ assumes it.
        pointer of every active path is live
    * - ``phase_span_a``
      - a list phase is busy from the cycle after its command for RES_LAT plus
-       CAND cycles a candidate step, with the step counts of the Leaf rules
+       CAND cycles a candidate step, with the step counts of the leaf rules
+       in the decoder specification
    * - ``abort_drain_a``, ``abort_still_a``
      - from CAND cycles after an abort until the next start the unit is idle,
        writes no path table and takes no node result
+
+The channel buffers are proved in the LLR front end with its channel buffer
+memory and combining write-back, in the smallest build that the front end
+allows, N = 64 with 16 lanes. Jobs, read beats, write responses and aborts are
+free. A buffer handed to the decode core with a job's token is held past the
+front end until a retire names it. Only such a buffer is retired, once its
+combining write-back has ended, and only such a buffer is read by the decode
+core. That a counted record retires its buffer exactly once is proved with the
+completion writer (``free_a``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``load_owned_a``
+     - every channel buffer write goes to the buffer of the job in the front
+       end, never to a buffer held past it, so a buffer is never loaded while
+       its job decodes or selects
+   * - ``take_free_a``, ``hand_over_a``
+     - a job takes only a buffer that is neither owned nor held past the
+       front end, and a buffer is handed over once per job
+   * - ``comb_read_a``
+     - a combining read is requested only when no combining write-back is in
+       progress and none of its writes awaits a response
+
+The DMA write engine is not proved here, nor is the DMA's own hold of
+combining reads while combining writes are outstanding. The run times below
+are those of ``make formal`` with ``FORMAL_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -789,12 +821,16 @@ assumes it.
      - 12 s
    * - ``list`` prove_sort
      - smtbmc with yices
-     - k-induction, 3
-     - SORT_TIME
+     - k-induction, 2
+     - 203 s
    * - ``list`` prove_paths
      - smtbmc with yices
      - k-induction, 3
-     - 16 s
+     - 14 s
+   * - ``llr_fe`` prove
+     - smtbmc with yices
+     - k-induction, 4
+     - 1 s
 
 ``make coverage`` builds the Verilator suites with line and branch coverage
 and reports the RTL alone, per unit and in total, with the exclusions of

@@ -156,7 +156,7 @@ module pcp_list_props_tb;
         end
       end
 
-      abort = ($urandom_range(0, 999) < 2);
+      abort = ($urandom_range(0, 999) < 4);
       #1;
 
       if (rst_ni) begin
