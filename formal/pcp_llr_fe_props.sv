@@ -59,7 +59,8 @@ module pcp_llr_fe_props
   logic         wb_done_ready;
   logic         comb_start_valid;
   job_id_t      comb_start_id;
-  logic [1:0]   comb_error;
+  logic [1:0]   comb_written;
+  status_e [1:0] comb_status;
   logic [1:0][LANES-1:0][CH_W-1:0] ch_rd_data;
 
   always_comb begin
@@ -124,7 +125,8 @@ module pcp_llr_fe_props
     .comb_start_ready_i (comb_start_ready_i),
     .comb_start_id_o    (comb_start_id),
     .comb_pending_o     (comb_pending_o),
-    .comb_error_o       (comb_error),
+    .comb_written_o     (comb_written),
+    .comb_status_o      (comb_status),
     .ch_rd_en_i         (ch_rd_en_i),
     .ch_rd_buf_i        (ch_rd_buf_i),
     .ch_rd_addr_i       ('0),
@@ -134,7 +136,7 @@ module pcp_llr_fe_props
   logic unused_out;
 
   assign unused_out = ^{rd_req, rd_cancel, comb_req, comb_cancel, wb_req, wb_beat.data,
-                        comb_start_id, comb_error, ch_rd_data, job_out.job, job_out.status};
+                        comb_start_id, comb_written, comb_status, ch_rd_data, job_out.job, job_out.status};
 
   // channel buffers held by jobs past the front end, from their token's hand-over to retire
   logic [1:0] down_q;

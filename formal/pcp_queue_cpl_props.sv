@@ -22,7 +22,8 @@ module pcp_queue_cpl_props
   input  logic        dec_buf_valid_i,
   input  logic        dec_buf_id_i,
   input  logic [1:0]  comb_pending_i,
-  input  logic [1:0]  comb_error_i,
+  input  logic [1:0]  comb_written_i,
+  input  logic [1:0]  comb_failed_i,
   input  logic        enc_done_valid_i,
   input  logic [31:0] enc_tag_i,
   input  ring_idx_t   enc_index_i,
@@ -75,7 +76,11 @@ module pcp_queue_cpl_props
     enc_done.job.ring_index = enc_index_i;
   end
 
+  status_e [1:0] comb_status;
+
   assign wr_done_status = wr_done_ok_i ? ST_OK : ST_DMA_ERROR;
+  assign comb_status    = {comb_failed_i[1] ? ST_DMA_ERROR : ST_OK,
+                           comb_failed_i[0] ? ST_DMA_ERROR : ST_OK};
 
   pcp_queue_cpl #(
     .RECORDS  (RECORDS),
@@ -88,7 +93,8 @@ module pcp_queue_cpl_props
     .dec_done_ready_o (dec_done_ready_o),
     .dec_done_i       (dec_done),
     .comb_pending_i   (comb_pending_i),
-    .comb_error_i     (comb_error_i),
+    .comb_written_i   (comb_written_i),
+    .comb_status_i    (comb_status),
     .enc_done_valid_i (enc_done_valid_i),
     .enc_done_ready_o (enc_done_ready_o),
     .enc_done_i       (enc_done),

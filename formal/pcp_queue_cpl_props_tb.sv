@@ -15,7 +15,8 @@ module pcp_queue_cpl_props_tb;
   logic        dec_buf_valid;
   logic        dec_buf_id;
   logic [1:0]  comb_pending;
-  logic [1:0]  comb_error;
+  logic [1:0]  comb_written;
+  logic [1:0]  comb_failed;
   logic        enc_done_valid;
   logic [31:0] enc_tag;
   ring_idx_t   enc_index;
@@ -47,7 +48,8 @@ module pcp_queue_cpl_props_tb;
     .dec_buf_valid_i  (dec_buf_valid),
     .dec_buf_id_i     (dec_buf_id),
     .comb_pending_i   (comb_pending),
-    .comb_error_i     (comb_error),
+    .comb_written_i   (comb_written),
+    .comb_failed_i    (comb_failed),
     .enc_done_valid_i (enc_done_valid),
     .enc_tag_i        (enc_tag),
     .enc_index_i      (enc_index),
@@ -96,7 +98,8 @@ module pcp_queue_cpl_props_tb;
     dec_buf_valid  = 1'b0;
     dec_buf_id     = 1'b0;
     comb_pending   = '0;
-    comb_error     = '0;
+    comb_written   = '0;
+    comb_failed    = '0;
     enc_done_valid = 1'b0;
     enc_tag        = '0;
     enc_index      = '0;
@@ -132,7 +135,8 @@ module pcp_queue_cpl_props_tb;
         enc_index      = ring_idx_t'($urandom);
       end
       comb_pending = 2'($urandom_range(0, 3) & {2{$urandom_range(0, 3) == 0}});
-      comb_error   = 2'($urandom_range(0, 3));
+      comb_written = 2'($urandom_range(0, 3));
+      comb_failed  = 2'($urandom_range(0, 3));
       if ($urandom_range(0, 99) < (cpl_en ? 1 : 20)) begin
         cpl_en = !cpl_en;
       end
