@@ -710,11 +710,10 @@ Proofs, coverage and mutants
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
 completion writer, the list manager and the channel buffers of the LLR front
-end. Every proof is a full proof by
-k-induction, and each has a cover run that shows its constraints still reach
-the interesting cases. ``make formal-sim`` runs the same properties as
-concurrent assertions under random stimulus, and fails when its stimulus
-reaches a cover too rarely.
+end. Every proof is a full proof, by PDR or by k-induction, and each has a
+cover run that shows its constraints still reach the interesting cases.
+``make formal-sim`` runs the same properties as concurrent assertions under
+random stimulus, and fails when its stimulus reaches a cover too rarely.
 
 The completion writer is proved with its four records and four writes in
 flight, free done tokens, free CPL_EN and write responses of any status.
