@@ -19,6 +19,13 @@ uint32_t with_strobes(uint32_t old, uint32_t data, unsigned strb) {
   return (old & ~mask) | (data & mask);
 }
 
+constexpr uint32_t kCplCons = PCP_CPL_RING + PCP_RING_CONS;
+constexpr uint32_t kCplSizeLog2 = PCP_CPL_RING + PCP_RING_SIZE_LOG2;
+
+// edges from the raising of a write's response to the first cause that uses the new value; the
+// coalescing registers act in the cycle the response is raised, the ring registers in the next
+uint64_t effect_delay(uint32_t offset) { return offset == kCplCons || offset == kCplSizeLog2 ? 2 : 1; }
+
 // edges as in the race tests: irq_o changes at edge e when first seen at cycle e, and a handshake
 // sampled before edge e is taken at e
 class IrqBench {
@@ -56,10 +63,11 @@ class IrqBench {
     return writes.back().taken;
   }
 
-  // a coalescing register write that takes effect for the cause set at the target edge
+  // a register write whose new value is first used for the cause set at the target edge
   uint64_t land_effect(uint32_t offset, uint32_t value, uint64_t target) {
-    land(offset, value, target - 1 - (lead_raised - lead_taken));
-    return writes.back().raised + 1;
+    const uint64_t delay = effect_delay(offset);
+    land(offset, value, target - delay - (lead_raised - lead_taken));
+    return writes.back().raised + delay;
   }
 
   // a W1C of CPL that clears the cause at the target edge
@@ -112,57 +120,83 @@ class IrqBench {
   // replays the run from the calibration on through the coalescing rules of the interface
   // specification and compares every change of irq_o
   void check_irq(const char* what) {
-    uint32_t count = 0, timeout = 0;
+    // CPL_PROD counts OKAY responses only while no earlier response has failed
+    if (failed_records) {
+      fail("%s: %zu record write responses other than OKAY, which the replay does not model", what, failed_records);
+      return;
+    }
+
+    // register values in write order, each scheduled for the edge of its first use
     struct Change {
       uint64_t edge;
-      int kind;
       uint32_t offset;
       uint32_t value;
     };
     std::vector<Change> changes;
+    uint32_t count = 0, timeout = 0, ctrl = 0, cons = 0, size_log2 = 0;
     for (auto& w : writes) {
-      if (w.offset == PCP_COALESCE_COUNT || w.offset == PCP_COALESCE_TIMEOUT) {
-        if (!w.raised) continue;
-        uint32_t& reg = w.offset == PCP_COALESCE_COUNT ? count : timeout;
-        uint32_t value = with_strobes(reg, w.data, w.strb);
-        if (w.offset == PCP_COALESCE_COUNT) value &= PCP_COALESCE_COUNT_MASK;
-        reg = value;
-        if (w.raised + 1 > from) changes.push_back({w.raised + 1, 0, w.offset, value});
-      } else if (w.offset == PCP_IRQ_STATUS && (w.strb & 1) && (w.data & PCP_IRQ_CPL) && w.taken + clear_lag > from) {
-        changes.push_back({w.taken + clear_lag, 1, 0, 0});
+      if (w.offset == PCP_IRQ_STATUS) {
+        if ((w.strb & 1) && (w.data & PCP_IRQ_CPL)) changes.push_back({w.taken + clear_lag, PCP_IRQ_STATUS, 0});
+        continue;
       }
+      if (!w.raised) continue;
+      uint32_t value;
+      if (w.offset == PCP_COALESCE_COUNT) {
+        value = count = with_strobes(count, w.data, w.strb) & PCP_COALESCE_COUNT_MASK;
+      } else if (w.offset == PCP_COALESCE_TIMEOUT) {
+        value = timeout = with_strobes(timeout, w.data, w.strb);
+      } else if (w.offset == kCplCons) {
+        value = cons = with_strobes(cons, w.data, w.strb) & 0xFFFF;
+      } else if (w.offset == kCplSizeLog2 && !(ctrl & PCP_CTRL_CPL_EN)) {
+        value = size_log2 = std::min(with_strobes(size_log2, w.data, w.strb), PCP_RING_SIZE_LOG2_MAX);
+      } else {
+        if (w.offset == PCP_CTRL) ctrl = with_strobes(ctrl, w.data, w.strb);
+        continue;
+      }
+      changes.push_back({w.raised + effect_delay(w.offset), w.offset, value});
     }
-    // values in force at the start of the replay
-    count = timeout = 0;
-    for (auto& w : writes)
-      if ((w.offset == PCP_COALESCE_COUNT || w.offset == PCP_COALESCE_TIMEOUT) && w.raised && w.raised + 1 <= from) {
-        uint32_t& reg = w.offset == PCP_COALESCE_COUNT ? count : timeout;
-        reg = with_strobes(reg, w.data, w.strb) & (w.offset == PCP_COALESCE_COUNT ? PCP_COALESCE_COUNT_MASK : ~0u);
-      }
     std::stable_sort(changes.begin(), changes.end(), [](const Change& a, const Change& b) { return a.edge < b.edge; });
 
+    // values in force at the start of the replay
+    count = timeout = cons = size_log2 = 0;
+    auto apply = [&](const Change& c) {
+      if (c.offset == PCP_COALESCE_COUNT) count = c.value;
+      if (c.offset == PCP_COALESCE_TIMEOUT) timeout = c.value;
+      if (c.offset == kCplCons) cons = c.value;
+      if (c.offset == kCplSizeLog2) size_log2 = c.value;
+    };
+    size_t next_change = 0, next_record = 0;
+    for (; next_change < changes.size() && changes[next_change].edge <= from; next_change++) apply(changes[next_change]);
+    while (next_record < records.size() && records[next_record] + record_lag <= from) next_record++;
+    uint16_t prod = uint16_t(next_record);
+
     std::vector<uint64_t> expected;
+    std::vector<const char*> reasons;
     bool status = false;
     uint64_t pending = 0, oldest = 0;
-    size_t next_change = 0, next_record = 0;
-    while (next_record < records.size() && records[next_record] + record_lag <= from) next_record++;
     const uint64_t end = now();
     for (uint64_t edge = from + 1; edge <= end; edge++) {
       bool clear = false;
       for (; next_change < changes.size() && changes[next_change].edge == edge; next_change++) {
-        const Change& c = changes[next_change];
-        if (c.kind == 1)
+        if (changes[next_change].offset == PCP_IRQ_STATUS)
           clear = true;
         else
-          (c.offset == PCP_COALESCE_COUNT ? count : timeout) = c.value;
+          apply(changes[next_change]);
       }
-      for (; next_record < records.size() && records[next_record] + record_lag == edge; next_record++)
+      for (; next_record < records.size() && records[next_record] + record_lag == edge; next_record++) {
+        prod++;
         if (pending++ == 0) oldest = edge;
-      bool set = pending >= std::max<uint64_t>(1, count) ||
-                 (timeout != 0 && pending >= 1 && edge - oldest >= timeout);
+      }
+      const bool by_count = pending >= std::max<uint64_t>(1, count);
+      const bool by_time = timeout != 0 && pending >= 1 && edge - oldest >= timeout;
+      const bool by_full = pending >= 1 && uint16_t(prod - cons) == 1u << size_log2;
+      const bool set = by_count || by_time || by_full;
       if (set) pending = 0;
       bool next = set ? true : clear ? false : status;
-      if (next != status) expected.push_back(edge);
+      if (next != status) {
+        expected.push_back(edge);
+        reasons.push_back(!next ? "W1C" : by_count ? "count" : by_time ? "timeout" : "full ring");
+      }
       status = next;
     }
 
@@ -179,10 +213,11 @@ class IrqBench {
     for (size_t r = 0; r < records.size(); r++)
       if (records[r] + record_lag > from && context.size() < 400)
         context += " " + std::to_string(records[r] + record_lag);
-    fail("%s: irq_o change %zu of %zu is at edge %s, the coalescing rules give %s (%zu changes); records would"
+    fail("%s: irq_o change %zu of %zu is at edge %s, the coalescing rules give %s (%s, %zu changes); records would"
          " raise the cause alone at edges%s", what, i + 1, seen.size(),
          i < seen.size() ? std::to_string(seen[i]).c_str() : "none",
-         i < expected.size() ? std::to_string(expected[i]).c_str() : "none", expected.size(), context.c_str());
+         i < expected.size() ? std::to_string(expected[i]).c_str() : "none", i < reasons.size() ? reasons[i] : "none",
+         expected.size(), context.c_str());
   }
 
   size_t rises_after(uint64_t edge) const {
@@ -193,6 +228,7 @@ class IrqBench {
   }
 
  private:
+  size_t failed_records = 0;
   bool irq_ = false, aw_seen_ = false, w_seen_ = false, bvalid_ = false;
   uint32_t aw_addr_ = 0, w_data_ = 0;
   unsigned w_strb_ = 0;
@@ -204,14 +240,26 @@ class IrqBench {
       env.mem.hold_writes(0);
       release_at = 0;
     }
+    if (!env.tb.rst_ni()) {
+      records.clear();
+      writes.clear();
+      irq_changes.clear();
+      failed_records = 0;
+      irq_ = aw_seen_ = w_seen_ = bvalid_ = false;
+      return;
+    }
     if (bool(t->irq_o) != irq_) {
       irq_ = t->irq_o;
       irq_changes.push_back(now());
     }
     if (t->s_axil_bvalid_o && !bvalid_ && !writes.empty() && !writes.back().raised) writes.back().raised = now();
     bvalid_ = t->s_axil_bvalid_o;
-    if (t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bid_i == 0 && t->m_axi_bresp_i == RESP_OKAY)
-      records.push_back(edge);
+    if (t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bid_i == 0) {
+      if (t->m_axi_bresp_i == RESP_OKAY)
+        records.push_back(edge);
+      else
+        failed_records++;
+    }
     if (t->s_axil_awvalid_i && t->s_axil_awready_o) {
       aw_seen_ = true;
       aw_addr_ = t->s_axil_awaddr_i;
@@ -362,7 +410,8 @@ PCP_TEST(irq_change_while_pending) {
   b.run_to(b.now() + 20);
   b.land(PCP_IRQ_STATUS, PCP_IRQ_CPL, b.now() + 4);
 
-  // a count raised while records wait keeps them
+  // a count raised while records wait keeps them; the ring is emptied first so that it does not fill
+  env.drain();
   b.land(PCP_COALESCE_COUNT, 4, b.now() + 4);
   records(3);
   b.land(PCP_COALESCE_COUNT, 10, b.now() + 4);
@@ -407,6 +456,34 @@ PCP_TEST(irq_change_while_pending) {
   b.land(PCP_IRQ_STATUS, PCP_IRQ_CPL, b.now() + 4);
   b.run_to(b.now() + 20);
   env.drain();
+
+  // a full ring sets the cause with the count above the ring size and no timeout
+  const unsigned size = env.cpl.size();
+  b.land(PCP_COALESCE_COUNT, size + 4, b.now() + 4);
+  b.land(PCP_COALESCE_TIMEOUT, 0, b.now() + 4);
+  records(size - 1);
+  check(!env.top()->irq_o, "cause raised with %u of %u records in a ring of %u", size - 1, size + 4, size);
+  records(1);
+  check(env.top()->irq_o, "no cause when record %u filled the ring of %u with a count of %u", size, size, size + 4);
+  b.land(PCP_IRQ_STATUS, PCP_IRQ_CPL, b.now() + 4);
+
+  // a ring left full with every record signalled raises nothing, and the records stalled behind it
+  // count from zero once it is drained
+  size_t before = b.records.size();
+  b.invalid_records(4);
+  b.run_to(b.now() + 300);
+  check(b.records.size() == before, "%zu records written into a full ring", b.records.size() - before);
+  check(!env.top()->irq_o, "cause raised by a full ring with no record waiting");
+  env.drain();
+  b.wait_records(before + 4);
+  b.run_to(b.now() + 40);
+  check(!env.top()->irq_o, "cause raised with 4 of %u records after the full ring was drained", size + 4);
+  b.land(PCP_COALESCE_COUNT, 4, b.now() + 4);
+  b.run_to(b.now() + 20);
+  check(env.top()->irq_o, "no cause after the count was lowered to the 4 records waiting");
+  b.land(PCP_IRQ_STATUS, PCP_IRQ_CPL, b.now() + 4);
+  b.run_to(b.now() + 20);
+  env.drain();
   b.check_irq("register changes while records wait");
 }
 
@@ -431,6 +508,21 @@ void count_scenario(IrqBench& b, uint32_t count, unsigned waiting, bool clear) {
     b.invalid_records(waiting);
     b.wait_records(before + waiting);
   }
+  b.held_record(kRelease);
+}
+
+// a ring holding one record less than its size, none signalled and all read by software but
+// CPL_CONS not yet written, under a count above the ring size; the record that fills the ring is held
+// until kRelease
+void full_ring_scenario(IrqBench& b) {
+  b.power_on();
+  const unsigned size = b.env.cpl.size();
+  b.land(PCP_COALESCE_COUNT, size + 4, b.now() + 4);
+  const size_t before = b.records.size();
+  b.invalid_records(size - 1);
+  b.wait_records(before + size - 1);
+  b.run_to(b.now() + 40);
+  b.env.drain(false);
   b.held_record(kRelease);
 }
 
@@ -526,6 +618,41 @@ PCP_TEST(irq_count_write_meets_record) {
     check(same, "no run had the write take effect in the edge of the record");
   }
   test_state().context.clear();
+}
+
+// a CPL_CONS write meeting the record that fills the ring, which alone sets the cause
+PCP_TEST(irq_cons_write_meets_full_ring) {
+  uint64_t event;
+  {
+    IrqBench b;
+    full_ring_scenario(b);
+    b.wait_records(b.records.size() + 1, 5000);
+    event = last_lone_edge(b);
+    b.run_to(event + 30);
+    check(b.env.top()->irq_o, "no cause when the record at edge %llu filled the ring", (unsigned long long)event);
+    b.check_irq("full ring with no CPL_CONS write");
+  }
+  bool same = false;
+  for (int offset = -3; offset <= 3; offset++) {
+    IrqBench b;
+    full_ring_scenario(b);
+    const size_t total = b.records.size() + 1;
+    const uint16_t cons = b.env.cpl.cons;
+    const uint64_t effect = b.land_effect(PCP_CPL_RING + PCP_RING_CONS, cons, event + offset);
+    note("CPL_CONS write taken at edge %llu, response raised at %llu", (unsigned long long)b.writes.back().taken,
+         (unsigned long long)b.writes.back().raised);
+    b.wait_records(total, 5000);
+    if (!check(last_lone_edge(b) == event, "runs differ: the held record counts at edge %llu, first run %llu",
+               (unsigned long long)last_lone_edge(b), (unsigned long long)event))
+      continue;
+    same = same || effect == event;
+    b.run_to(std::max(effect, event) + 30);
+    const bool high = b.env.top()->irq_o;
+    check(high == (effect > event), "CPL_CONS written as %u and in use from edge %llu, record filling the ring at %llu:"
+          " irq_o %u", cons, (unsigned long long)effect, (unsigned long long)event, unsigned(high));
+    b.check_irq("CPL_CONS write around the record that fills the ring");
+  }
+  check(same, "no run had the CPL_CONS write in use from the edge of the record");
 }
 
 // a COALESCE_TIMEOUT write meeting the end of the timeout
