@@ -727,7 +727,26 @@ raised, and every change of ``irq_o``. The run is then replayed through the
 coalescing rules of the interface specification, and every change of
 ``irq_o`` must fall on the edge the rules give. The edges from a record
 response to the CPL cause and from a W1C to the clear are measured on the
-first record of each run, because the specification fixes neither.
+first record of each run and then held for the whole run. The specification
+gives no edge for the clear. For the cause it places the count in the cycle
+in which the response returns, which at the ports would be a delay of zero,
+but the block raises ``irq_o`` two edges after the response. The replay
+accepts that delay because it is the same on every record, so a fixed
+latency from the response to the cause is not checked.
+
+For the full-ring condition the replay keeps its own CPL_PROD, CPL_CONS and
+ring size from what crosses the ports. CPL_PROD advances on every OKAY
+response to a record write, and a run with any other record response fails
+the check, because the replay does not model the failure rules. CPL_CONS and
+CPL_SIZE_LOG2 follow the register writes, with their strobes, and a
+CPL_SIZE_LOG2 write made while CPL_EN is set is ignored. A
+``COALESCE_COUNT`` or ``COALESCE_TIMEOUT`` write is used from the cycle in
+which its response is raised, and a CPL_CONS write from the cycle after it.
+The specification does not name the cycle in which a CPL_CONS write is
+made, and this reading takes the one its response is raised in, as for the
+coalescing registers. The block uses the new CPL_CONS one cycle earlier, so
+``irq_cons_write_meets_full_ring`` fails at the one placement where the two
+readings differ.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +768,10 @@ first record of each run, because the specification fixes neither.
    * - ``irq_change_while_pending``
      - a count lowered to the records waiting and below them, a count raised
        over them, W1C and a CPL_EN toggle while records wait, a timeout
-       lowered below the time waited, a timeout cleared, a write of one byte
+       lowered below the time waited, a timeout cleared, a write of one byte,
+       a ring of 16 filled under a count of 20 with no timeout, a full ring
+       with every record signalled, and records stalled behind it that count
+       once the ring is drained
    * - ``irq_w1c_meets_record``
      - a W1C of CPL at seven edges around a record that reaches the count,
        and around one that does not
@@ -757,6 +779,10 @@ first record of each run, because the specification fixes neither.
      - a ``COALESCE_COUNT`` write that takes effect at seven edges around the
        record that reaches the old or the new count (3 to 5, 5 to 3, 3 to 2,
        4 to 0)
+   * - ``irq_cons_write_meets_full_ring``
+     - a CPL_CONS write whose new value is first used at seven edges around
+       the record that fills a ring of 16 under a count of 20 and no
+       timeout, so that the ring is full only against the old value
    * - ``irq_timeout_write_meets_timeout``
      - a ``COALESCE_TIMEOUT`` write that takes effect at seven edges around
        the end of the old or the new timeout (200 to 400, 400 to 200, 200 to
