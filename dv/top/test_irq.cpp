@@ -200,6 +200,11 @@ class IrqBench {
       status = next;
     }
 
+    std::map<std::string, unsigned> tally;
+    for (const char* reason : reasons) tally[reason]++;
+    note("%s: irq_o rises %u times by the count, %u by the timeout and %u by a full ring, and falls %u times", what,
+         tally["count"], tally["timeout"], tally["full ring"], tally["W1C"]);
+
     std::vector<uint64_t> seen;
     for (uint64_t edge : irq_changes)
       if (edge > from && edge <= end) seen.push_back(edge);
