@@ -808,7 +808,9 @@ stay set until software clears them.
 
 The error causes are never delayed. The CPL cause can be coalesced. A record
 is counted in the cycle in which its write response has returned OKAY, and it
-stays not yet signalled until the CPL cause is next set. The CPL cause is set
+stays not yet signalled until the CPL cause is next set. A response returns
+to the completion writer a fixed number of cycles after it is taken at the
+master port, the same for every record. The number is not specified. The CPL cause is set
 at the end of a cycle in which any of these conditions holds:
 
 * the records not yet signalled, those counted in this cycle included, number

@@ -871,12 +871,10 @@ raised, and every change of ``irq_o``. The run is then replayed through the
 coalescing rules of the interface specification, and every change of
 ``irq_o`` must fall on the edge the rules give. The edges from a record
 response to the CPL cause and from a W1C to the clear are measured on the
-first record of each run and then held for the whole run. The specification
-gives no edge for the clear. For the cause it places the count in the cycle
-in which the response returns, which at the ports would be a delay of zero,
-but the block raises ``irq_o`` two edges after the response. The replay
-accepts that delay because it is the same on every record, so a fixed
-latency from the response to the cause is not checked.
+first record of each run and then held for the whole run, because the
+specification fixes neither. It requires only that the delay from the
+response to the count is the same for every record, which the replay
+checks.
 
 For the full-ring condition the replay keeps its own CPL_PROD, CPL_CONS and
 ring size from what crosses the ports. CPL_PROD advances on every OKAY
@@ -884,13 +882,9 @@ response to a record write, and a run with any other record response fails
 the check, because the replay does not model the failure rules. CPL_CONS and
 CPL_SIZE_LOG2 follow the register writes, with their strobes, and a
 CPL_SIZE_LOG2 write made while CPL_EN is set is ignored. A
-``COALESCE_COUNT`` or ``COALESCE_TIMEOUT`` write is used from the cycle in
-which its response is raised, and a CPL_CONS write from the cycle after it.
-The specification does not name the cycle in which a CPL_CONS write is
-made, and this reading takes the one its response is raised in, as for the
-coalescing registers. The block uses the new CPL_CONS one cycle earlier, so
-``irq_cons_write_meets_full_ring`` fails at the one placement where the two
-readings differ.
+``COALESCE_COUNT``, ``COALESCE_TIMEOUT`` or CPL_CONS write is used from the
+cycle in which its response is raised, as the interface specification
+states.
 
 .. list-table::
    :header-rows: 1

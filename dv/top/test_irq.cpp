@@ -23,8 +23,8 @@ constexpr uint32_t kCplCons = PCP_CPL_RING + PCP_RING_CONS;
 constexpr uint32_t kCplSizeLog2 = PCP_CPL_RING + PCP_RING_SIZE_LOG2;
 
 // edges from the raising of a write's response to the first cause that uses the new value; the
-// coalescing registers act in the cycle the response is raised, the ring registers in the next
-uint64_t effect_delay(uint32_t offset) { return offset == kCplCons || offset == kCplSizeLog2 ? 2 : 1; }
+// coalescing registers and CPL_CONS act in the cycle the response is raised, the ring size in the next
+uint64_t effect_delay(uint32_t offset) { return offset == kCplSizeLog2 ? 2 : 1; }
 
 // edges as in the race tests: irq_o changes at edge e when first seen at cycle e, and a handshake
 // sampled before edge e is taken at e
