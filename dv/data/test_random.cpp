@@ -1,10 +1,8 @@
-#include "data_env.h"
+#include "random_stimulus.h"
 
 using namespace pcp;
 
 namespace {
-
-using Pieces = std::vector<std::pair<uint64_t, size_t>>;
 
 // buffers of descriptors that fail validation
 constexpr uint64_t kPoisonBase = 0x7'0000'0000ULL;
@@ -12,63 +10,38 @@ constexpr uint64_t kPoisonBase = 0x7'0000'0000ULL;
 // cycles for irq_o to follow a record write response or a W1C
 constexpr uint64_t kIrqSlack = 16;
 
-struct Variant {
-  uint64_t seed;
-  unsigned jobs;
-};
+constexpr unsigned kCombBuffers = 4;
+constexpr uint16_t kCombProfile = 0x40;
+constexpr uint16_t kFaultProfile = 0x1000;
+constexpr uint8_t kGuard = 0xA5;
 
-struct Job {
-  bool decode = true;
-  uint16_t index = 0;
-  uint32_t tag = 0;
-  bool fields_bad = false;
-  bool k_differs = false;
-  bool abort_strict = false;
-  bool done = false;
-  uint64_t put_cycle = 0;
-  size_t put_log = 0;
-  uint64_t entry = 0;
-  Pieces mask;
-  Pieces input;
-  Pieces output;
-  Pieces lists;
-  std::pair<uint16_t, uint8_t> key{0, 0};
-};
+// AXI4 IDs of the clients
+constexpr unsigned kDescRead = 0, kDecMaskRead = 1, kLlrRead = 2, kCombRead = 3, kEncMaskRead = 4, kPayloadRead = 5,
+                   kListRead = 7;
+constexpr unsigned kRecordWrite = 0, kCombWrite = 1, kResultWrite = 2, kEncodeWrite = 3;
 
-struct Profile {
-  std::vector<uint8_t> frozen;
-  unsigned e = 0;
-  bool puncture = false;
-  unsigned users = 0;
-};
+using Pair = std::pair<uint8_t, uint8_t>;
 
-struct Counts {
-  unsigned decode = 0, encode = 0, invalid = 0, unsupported = 0, k_differs = 0;
-  unsigned aborts = 0, abort_strict = 0, abort_either = 0, abort_late = 0, abort_failed = 0, abort_no_effect = 0;
-  unsigned aborted_seen = 0, flushes = 0, mask_changes = 0, lags = 0, cpl_full = 0;
-};
-
-bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
-  for (auto& piece : pieces)
-    if (lo < piece.first + piece.second && piece.first < hi) return true;
-  return false;
-}
-
-class Traffic {
+class Traffic : public Stimulus {
  public:
-  Traffic(const AxiMemConfig& config, uint64_t seed) : env(config, 40000000), rng(seed ^ 0x7A11C0FFEEULL) {}
+  Traffic(const AxiMemConfig& config, uint64_t seed) : Stimulus(seed), env(config, 120000000) {}
 
   Env env;
-  std::mt19937_64 rng;
   std::map<uint32_t, Job> jobs;
   std::map<std::pair<uint16_t, uint8_t>, Profile> profiles;
   std::vector<uint32_t> order;
+  std::vector<CombBuffer> buffers{kCombBuffers};
+  Pieces comb_regions;
+  Pieces comb_lists;
+  std::vector<std::pair<uint64_t, uint64_t>> ring_regions, record_regions;
   Counts counts;
   size_t records_done = 0;
   uint32_t next_tag = 0x52000000;
   uint64_t poison = kPoisonBase;
   uint64_t lag_until = 0;
   unsigned partial = 0;
+  uint16_t fresh_profile = kFaultProfile;
+  uint32_t ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
   bool until_full = false;
   bool published[2] = {true, true};
   bool quiet = false;
@@ -77,6 +50,7 @@ class Traffic {
   uint64_t last_b0 = 0, last_clear = 0;
   bool any_b0 = false;
   bool clearing = false;
+  bool resetting = false;
   bool irq_failed = false;
   uint32_t irq_enable = 0xF;
 
@@ -84,14 +58,12 @@ class Traffic {
   std::vector<uint64_t> read_done;
   std::array<size_t, 16> read_next{};
 
-  unsigned pick(unsigned lo, unsigned hi) { return hi <= lo ? lo : lo + unsigned(rng() % (hi - lo + 1)); }
-  bool chance(unsigned percent) { return rng() % 100 < percent; }
-
   void watch_irq() {
     env.tb.on_before_edge([this] {
       Top* top = env.top();
       const uint64_t now = env.tb.cycle();
-      if (top->m_axi_bvalid_i && top->m_axi_bready_o && top->m_axi_bid_i == 0) {
+      if (resetting) return;
+      if (top->m_axi_bvalid_i && top->m_axi_bready_o && top->m_axi_bid_i == kRecordWrite) {
         last_b0 = now;
         any_b0 = true;
       }
@@ -127,169 +99,6 @@ class Traffic {
     clearing = false;
   }
 
-  // lengths weighted to short and medium codes
-  unsigned pick_n() {
-    const unsigned roll = pick(0, 99);
-    if (roll < 45) return pick(5, 8);
-    if (roll < 80) return pick(9, 11);
-    if (roll < 93) return pick(12, 13);
-    return pick(14, 15);
-  }
-
-  uint32_t pick_poly(unsigned crc_len) {
-    static const uint32_t standard[25] = {0,       0x1,     0x3,     0x3,      0x3,      0x15,     0x21,
-                                          0x09,    0x07,    0x119,   0x233,    0x621,    0x80F,    0x1CF5,
-                                          0x202F,  0x4599,  0x1021,  0x1685B,  0x23979,  0x6FB57,  0x8810,
-                                          0x102899, 0x308FD3, 0x540DF0, 0x864CFB};
-    if (crc_len == 0) return chance(50) ? uint32_t(rng()) : 0;
-    const uint32_t low = (1u << crc_len) - 1;
-    uint32_t poly = 0;
-    switch (pick(0, 3)) {
-      case 0:
-        poly = standard[crc_len];
-        break;
-      case 1:
-        poly = low;
-        break;
-      default:
-        poly = (uint32_t(rng()) | 1u) & low;
-    }
-    if (chance(50)) poly |= uint32_t(rng()) & ~low;
-    return poly;
-  }
-
-  uint32_t pick_init(unsigned crc_len) {
-    const uint32_t low = crc_len ? (1u << crc_len) - 1 : 0;
-    uint32_t init = 0;
-    switch (pick(0, 2)) {
-      case 0:
-        break;
-      case 1:
-        init = low;
-        break;
-      default:
-        init = uint32_t(rng()) & low;
-    }
-    if (chance(40)) init |= uint32_t(rng()) & ~low;
-    return init;
-  }
-
-  // frozen set of weight k with the removed positions frozen
-  std::vector<uint8_t> make_mask(unsigned n, unsigned k, unsigned e, bool puncture) {
-    const unsigned length = 1u << n;
-    const double design_db = double(pick(0, 12)) / 2.0 - 1.0;
-    std::vector<uint8_t> frozen = rate_matched_mask(int(n), int(k), int(e), puncture, design_db);
-    const unsigned first = puncture ? length - e : 0;
-    std::vector<unsigned> kept;
-    for (unsigned i = first; i < first + e; ++i) kept.push_back(i);
-    const unsigned kind = pick(0, 9);
-    if (kind < 5 || k == e) return frozen;
-    if (kind < 7) {
-      // reliability order with a few swaps
-      const unsigned swaps = pick(1, 4);
-      for (unsigned s = 0; s < swaps * 8; ++s) {
-        const unsigned a = kept[rng() % kept.size()], b = kept[rng() % kept.size()];
-        std::swap(frozen[a], frozen[b]);
-      }
-      return frozen;
-    }
-    if (kind < 9) {
-      std::shuffle(kept.begin(), kept.end(), rng);
-      std::fill(frozen.begin(), frozen.end(), 1);
-      for (unsigned i = 0; i < k; ++i) frozen[kept[i]] = 0;
-      return frozen;
-    }
-    // runs of frozen and information bits
-    std::fill(frozen.begin(), frozen.end(), 1);
-    const unsigned period = 1u << pick(1, std::min(n, 5u));
-    std::vector<unsigned> info;
-    for (unsigned i : kept)
-      if ((i & (period - 1)) != 0) info.push_back(i);
-    std::shuffle(info.begin(), info.end(), rng);
-    unsigned placed = 0;
-    for (unsigned i = 0; i < info.size() && placed < k; ++i, ++placed) frozen[info[i]] = 0;
-    for (unsigned i : kept)
-      if (placed < k && frozen[i]) {
-        frozen[i] = 0;
-        ++placed;
-      }
-    return frozen;
-  }
-
-  struct Code {
-    unsigned n = 5;
-    unsigned e = 32;
-    bool puncture = false;
-    std::vector<uint8_t> frozen;
-  };
-
-  Code make_code(unsigned n = 0) {
-    Code code;
-    code.n = n ? n : pick_n();
-    const unsigned length = 1u << code.n;
-    const unsigned roll = pick(0, 99);
-    if (roll >= 60) {
-      code.puncture = roll >= 80;
-      code.e = pick(length / 2, length - 1);
-      if (!code.puncture && chance(60)) code.e |= 1;
-    } else {
-      code.e = length;
-    }
-    unsigned k = pick(1, code.e);
-    const unsigned special = pick(0, 19);
-    if (special == 0) k = 1;
-    if (special == 1) k = std::min(code.e, length - 1);
-    if (special == 2) k = code.e;
-    code.frozen = make_mask(code.n, k, code.e, code.puncture);
-    return code;
-  }
-
-  void fill_crc(Descriptor& d, unsigned weight) {
-    d.crc_len = weight > 1 && chance(70) ? uint8_t(pick(1, std::min(24u, weight - 1))) : 0;
-    d.crc_poly = pick_poly(d.crc_len);
-    d.crc_init = pick_init(d.crc_len);
-  }
-
-  // K off the mask weight, fields still valid
-  bool differing_k(Descriptor& d, unsigned weight) {
-    if (weight + 1 <= d.e && chance(50)) {
-      d.k = uint16_t(weight + 1);
-      return true;
-    }
-    if (weight >= 2 && weight - 1 > d.crc_len) {
-      d.k = uint16_t(weight - 1);
-      return true;
-    }
-    return false;
-  }
-
-  std::vector<uint8_t> frame(const Code& code, const Descriptor& d, unsigned weight) {
-    const unsigned length = 1u << code.n;
-    std::vector<uint8_t> input(code.e);
-    const unsigned kind = pick(0, 99);
-    if (kind < 12) {
-      for (auto& byte : input) byte = uint8_t(rng());
-      return input;
-    }
-    const unsigned crc_len = std::min<unsigned>(d.crc_len, weight - 1);
-    const std::vector<uint8_t> payload = random_bits(weight - crc_len, rng);
-    const std::vector<uint8_t> codeword =
-        encode_codeword(attach_crc(payload, int(crc_len), d.crc_poly, d.crc_init), code.frozen);
-    std::vector<int8_t> llrs(length);
-    if (kind < 40) {
-      llrs = noiseless(codeword, rng, pick(1, 127));
-    } else if (kind < 55) {
-      for (unsigned i = 0; i < length; ++i) {
-        const bool negative = (codeword[i] != 0) != (rng() % 48 == 0);
-        llrs[i] = int8_t(negative ? (chance(50) ? -128 : -127) : 127);
-      }
-    } else {
-      const double rate = double(weight - crc_len) / code.e;
-      llrs = awgn(codeword, double(pick(0, 14)) / 2.0 - 1.0, rate, rng());
-    }
-    return transmitted(llrs, int(code.e), code.puncture);
-  }
-
   // every job of the old mask completes before the flush, so that all of them have passed their lookup
   void change_mask(const std::pair<uint16_t, uint8_t>& key) {
     const uint64_t end = env.tb.cycle() + 4000000;
@@ -301,6 +110,17 @@ class Traffic {
     env.wr(PCP_CMD, PCP_CMD_PROFILE_FLUSH);
     ++counts.flushes;
     ++counts.mask_changes;
+  }
+
+  // the profile ID takes the job's mask, flushing the old one when it differs
+  void claim_profile(const std::pair<uint16_t, uint8_t>& key, const Code& code) {
+    auto found = profiles.find(key);
+    if (found != profiles.end() && found->second.frozen != code.frozen) change_mask(key);
+    Profile& profile = profiles[key];
+    profile.frozen = code.frozen;
+    profile.e = code.e;
+    profile.puncture = code.puncture;
+    ++profile.users;
   }
 
   uint16_t room(bool decode) {
@@ -330,6 +150,7 @@ class Traffic {
     room(decode);
     job.decode = decode;
     job.tag = d.tag;
+    job.desc = d;
     job.put_cycle = env.tb.cycle();
     job.put_log = env.mem.log().size();
     e.check_output = e.record.status == ST_OK;
@@ -350,70 +171,288 @@ class Traffic {
     return job.index;
   }
 
-  Pieces place(const std::vector<uint8_t>& bytes, size_t length, bool sg, uint64_t* address, Pieces* lists) {
+  Pieces place(const std::vector<uint8_t>& bytes, size_t length, bool sg, uint64_t* address, Pieces* lists,
+               Pieces* list = nullptr) {
     Pieces pieces;
     env.straddle = chance(15);
     *address = env.place(bytes, length, sg, pick(1, 6), &pieces);
     env.straddle = false;
     if (sg) lists->push_back({*address, pieces.size() * kSgBytes});
+    if (sg && list) list->push_back(lists->back());
     return pieces;
   }
 
-  void decode_job_random(bool may_differ = true) {
-    Code code = make_code();
-    const unsigned length = 1u << code.n;
-    std::pair<uint16_t, uint8_t> key{uint16_t(pick(0, 5)), uint8_t(code.n)};
-    auto found = profiles.find(key);
-    if (found != profiles.end() && chance(45)) {
-      code.frozen = found->second.frozen;
-      code.e = found->second.e;
-      code.puncture = found->second.puncture;
-    } else if (found != profiles.end() && found->second.frozen != code.frozen) {
-      change_mask(key);
-    }
-    Profile& profile = profiles[key];
-    profile.frozen = code.frozen;
-    profile.e = code.e;
-    profile.puncture = code.puncture;
+  // an error response on a few bytes of one piece, for reads, writes or both
+  void inject(Job& job, Fault fault, const Pieces& pieces, bool on_read, bool on_write) {
+    const auto& piece = pieces[rng() % pieces.size()];
+    const uint64_t at = piece.first + rng() % piece.second;
+    const uint64_t length = 1 + rng() % std::min<uint64_t>(48, piece.first + piece.second - at);
+    const unsigned resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
+    job.fault = fault;
+    job.fault_handle = env.mem.add_error(at, length, resp, on_read, on_write);
+    ++counts.faults[int(fault)];
+    note("fault %s on tag %08x at %llx, %llu bytes, resp %u", fault_name(fault), job.tag, (unsigned long long)at,
+         (unsigned long long)length, resp);
+  }
 
-    const unsigned weight = unsigned(mask_weight(code.frozen));
-    Descriptor d;
-    d.tag = next_tag++;
-    d.n_log2 = uint8_t(code.n);
-    d.list_size = 1;
-    d.e = uint16_t(code.e);
-    d.k = uint16_t(weight);
-    d.profile_id = key.first;
-    d.comb_addr = rng();
-    fill_crc(d, weight);
-    Job job;
-    job.key = key;
-    job.k_differs = may_differ && chance(6) && differing_k(d, weight);
-    d.flags = uint16_t((code.puncture ? PCP_FLAG_PUNCTURE : 0) | (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
-                       (chance(25) ? PCP_FLAG_IN_SG : 0) | (chance(25) ? PCP_FLAG_OUT_SG : 0));
+  Mode pick_mode() {
+    const unsigned roll = pick(0, 99);
+    return roll < 40 ? Mode::single : roll < 72 ? Mode::list : Mode::adaptive;
+  }
 
-    const std::vector<uint8_t> mask = pack_bits(code.frozen);
-    const std::vector<uint8_t> input = frame(code, d, weight);
-    const DecodeJob model = decode_job(d, 0, mask, input, {}, build_accepted());
-    if (!model.modelled) fatal("the model does not cover decode tag %08x", d.tag);
-    job.mask = place(mask, mask.size(), false, &d.mask_addr, &job.lists);
-    job.input = place(input, input.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists);
-    const size_t out_len = model.record.status == ST_OK ? model.output.size() : (d.flags & PCP_FLAG_OUT_CODEWORD)
-                                                                                     ? length / 8
-                                                                                     : (d.k - d.crc_len + 7) / 8;
-    job.output = place({}, out_len, d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists);
+  unsigned list_size_of(Mode mode) { return mode == Mode::single ? 1 : mode == Mode::adaptive ? 8 : 1u << pick(1, 3); }
 
-    Expect e;
+  size_t result_bytes(const Descriptor& d) {
+    return (d.flags & PCP_FLAG_OUT_CODEWORD) ? (1u << d.n_log2) / 8 : (d.k - d.crc_len + 7) / 8;
+  }
+
+  // expectation from the model, keeping the ring fields that put() set
+  void set_expect(Job& job, Expect& e, const DecodeJob& model) {
+    const uint16_t index = e.record.ring_index;
     e.record = model.record;
+    e.record.tag = job.tag;
+    e.record.type = 0;
+    e.record.ring_index = index;
+    if (model.writes_comb && model.record.status == ST_OK) e.record.flags |= PCP_CPL_FLAG_COMB_WRITTEN;
     e.output = model.output;
     e.bound = model.bound;
-    ++profile.users;
+    e.check_output = model.record.status == ST_OK;
+    job.comb_after = model.comb_after;
+    if (exact_expected(job) && model.record.status == ST_OK)
+      check(model.codeword == job.codeword, "decode tag %08x: the model does not decode its noiseless frame (N %u K %u E %u C %u L %u flags %x)", job.desc.tag, 1u << job.desc.n_log2, job.desc.k, job.desc.e, job.desc.crc_len, job.desc.list_size, job.desc.flags);
+  }
+
+  // A noiseless frame decodes exactly without puncturing or stored sums. With a CRC, the path sent
+  // is chosen only when its information bits pass, which a mask that is not domination contiguous
+  // can prevent, so a list may then select another path.
+  bool exact_expected(const Job& job) {
+    const Descriptor& d = job.desc;
+    if (!job.noiseless || (d.flags & PCP_FLAG_PUNCTURE) || job.comb >= 0) return false;
+    if (d.crc_len == 0) return true;
+    std::vector<uint8_t> info;
+    for (int position : info_positions(job.frozen)) info.push_back(job.codeword[size_t(position)]);
+    return info == attach_crc(job.payload, d.crc_len, d.crc_poly, d.crc_init);
+  }
+
+  // a decode job with its buffers placed; a combining job whose buffer has an earlier job in flight
+  // gets its expectation when that job's record has told what the buffer holds
+  void put_decode(Job job, Descriptor d, const std::vector<uint8_t>& mask, const std::vector<uint8_t>& input,
+                  Fault fault, CombBuffer* buffer) {
+    const bool valid = validate(d, true, build_accepted()) == ST_OK;
+    job.fields_bad = !valid;
+    if (!valid || job.k_differs) fault = Fault::none;
+    job.mask_bytes = mask;
+    job.input_bytes = input;
+    job.frozen = unpack_bits(mask, size_t(1) << d.n_log2);
+    job.desc = d;
+    job.deferred = buffer && buffer->in_flight > 0;
+
+    Pieces input_list, output_list;
+    job.mask = place(mask, mask.size(), false, &d.mask_addr, &job.lists);
+    job.input = place(input, input.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists, &input_list);
+    job.output = place({}, result_bytes(d), d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists, &output_list);
+    if (buffer) d.comb_addr = buffer->address;
+    job.desc = d;
+
+    Expect e;
+    e.record.status = validate(d, true, build_accepted());
+    if (!job.deferred) {
+      const DecodeJob model =
+          decode_job(d, 0, mask, input, buffer ? buffer->expected : std::vector<uint8_t>(), build_accepted());
+      if (!model.modelled) fatal("the model does not cover decode tag %08x", d.tag);
+      job.comb = buffer ? int(buffer - buffers.data()) : -1;
+      set_expect(job, e, model);
+    }
+    job.comb = buffer ? int(buffer - buffers.data()) : -1;
+    if (job.deferred) ++counts.comb_deferred;
+
+    switch (fault) {
+      case Fault::none:
+        break;
+      case Fault::mask:
+        inject(job, fault, job.mask, true, false);
+        break;
+      case Fault::input:
+        inject(job, fault, job.input, true, false);
+        break;
+      case Fault::input_list:
+        inject(job, fault, input_list, true, false);
+        break;
+      case Fault::output:
+        inject(job, fault, job.output, false, true);
+        break;
+      case Fault::output_list:
+        inject(job, fault, output_list, true, false);
+        break;
+      case Fault::comb_read:
+        inject(job, fault, buffer->pieces, true, false);
+        break;
+      case Fault::comb_list:
+        inject(job, fault, buffer->lists, true, false);
+        break;
+      default:
+        inject(job, fault, buffer->pieces, false, true);
+    }
     ++counts.decode;
     counts.k_differs += job.k_differs ? 1 : 0;
     submit(true, d, e, job);
   }
 
-  void encode_job_random(unsigned n = 0, bool may_differ = true) {
+  void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1) {
+    Mode mode = force_mode >= 0 ? Mode(force_mode) : pick_mode();
+    const unsigned list_size = list_size_of(mode);
+    Code code = make_code(mode == Mode::single ? 0 : pick_list_n(list_size));
+    std::pair<uint16_t, uint8_t> key{uint16_t(pick(0, 5)), uint8_t(code.n)};
+    if (fault == Fault::mask) key.first = fresh_profile++;
+    auto found = profiles.find(key);
+    if (found != profiles.end() && chance(45)) {
+      code.frozen = found->second.frozen;
+      code.e = found->second.e;
+      code.puncture = found->second.puncture;
+      code.ordered = false;
+    }
+    claim_profile(key, code);
+
+    const unsigned weight = unsigned(mask_weight(code.frozen));
+    Descriptor d;
+    d.tag = next_tag++;
+    d.n_log2 = uint8_t(code.n);
+    d.list_size = uint8_t(list_size);
+    d.e = uint16_t(code.e);
+    d.k = uint16_t(weight);
+    d.profile_id = key.first;
+    d.comb_addr = rng();
+    fill_crc(d, weight, mode == Mode::adaptive);
+    if (mode == Mode::adaptive && d.crc_len == 0) mode = Mode::list;
+    Job job;
+    job.key = key;
+    job.mode = mode;
+    job.k_differs = fault == Fault::none && may_differ && chance(6) && differing_k(d, weight);
+    job.systematic = code.ordered && code.e == (1u << code.n);
+    d.flags = uint16_t((code.puncture ? PCP_FLAG_PUNCTURE : 0) | (mode == Mode::adaptive ? PCP_FLAG_ADAPTIVE : 0) |
+                       (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
+                       (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
+                       (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
+
+    const std::vector<uint8_t> mask = pack_bits(code.frozen);
+    const std::vector<uint8_t> input = frame(code, d, weight, mode == Mode::single ? 45 : 65, &job);
+    put_decode(job, d, mask, input, fault, nullptr);
+  }
+
+  // software starts a buffer afresh: a new code and payload, or the same code with new contents
+  void init_buffer(CombBuffer& buffer, unsigned index) {
+    if (!buffer.coded || chance(50)) {
+      buffer.n = chance(85) ? pick_list_n(8) : pick_n();
+      Code code = make_code(buffer.n);
+      const std::pair<uint16_t, uint8_t> key{uint16_t(kCombProfile + index), uint8_t(buffer.n)};
+      auto found = profiles.find(key);
+      if (found != profiles.end() && found->second.frozen != code.frozen) change_mask(key);
+      Profile& profile = profiles[key];
+      profile.frozen = code.frozen;
+      profile.e = code.e;
+      profile.puncture = code.puncture;
+
+      const unsigned weight = unsigned(mask_weight(code.frozen));
+      Descriptor& d = buffer.desc;
+      d = Descriptor();
+      d.n_log2 = uint8_t(buffer.n);
+      d.e = uint16_t(code.e);
+      d.k = uint16_t(weight);
+      d.profile_id = key.first;
+      fill_crc(d, weight, chance(70));
+      d.flags = uint16_t(code.puncture ? PCP_FLAG_PUNCTURE : 0);
+      buffer.frozen = code.frozen;
+      buffer.systematic = code.ordered && code.e == (1u << code.n);
+      buffer.payload = random_bits(weight - d.crc_len, rng);
+      buffer.codeword = encode_codeword(attach_crc(buffer.payload, d.crc_len, d.crc_poly, d.crc_init), code.frozen);
+      buffer.profile = key.first;
+      buffer.sg = chance(40);
+      buffer.pieces.clear();
+      buffer.lists.clear();
+      buffer.expected.assign(size_t(1) << buffer.n, 0);
+      Pieces lists;
+      env.straddle = chance(15);
+      buffer.address = env.place(buffer.expected, buffer.expected.size(), buffer.sg, pick(2, 6), &buffer.pieces);
+      env.straddle = false;
+      if (buffer.sg) buffer.lists.push_back({buffer.address, buffer.pieces.size() * kSgBytes});
+      comb_lists.insert(comb_lists.end(), buffer.lists.begin(), buffer.lists.end());
+      comb_regions.insert(comb_regions.end(), buffer.pieces.begin(), buffer.pieces.end());
+      buffer.coded = true;
+    }
+
+    // zeros before a first transmission, an earlier reception, or any bytes
+    const size_t length = size_t(1) << buffer.n;
+    std::vector<uint8_t> contents(length, 0);
+    const unsigned kind = pick(0, 2);
+    if (kind == 1) {
+      const double rate = double(buffer.desc.k - buffer.desc.crc_len) / buffer.desc.e;
+      const std::vector<int8_t> llrs = awgn(buffer.codeword, double(pick(0, 8)) / 2.0 - 1.0, rate, rng());
+      for (size_t i = 0; i < length; ++i) contents[i] = uint8_t(llrs[i]);
+    } else if (kind == 2) {
+      for (auto& byte : contents) byte = uint8_t(rng());
+    }
+    size_t at = 0;
+    for (auto& piece : buffer.pieces) {
+      env.mem.write(piece.first, contents.data() + at, piece.second);
+      at += piece.second;
+    }
+    buffer.expected = contents;
+    buffer.defined = true;
+    buffer.chain = 0;
+    ++counts.comb_inits;
+  }
+
+  // a retransmission added to a combining buffer; a job with an injected error waits until the
+  // buffer has no job in flight, and no job follows it until its record is in
+  void comb_job_random(Fault fault = Fault::none) {
+    const unsigned index = pick(0, kCombBuffers - 1);
+    CombBuffer& buffer = buffers[index];
+    const bool fresh = !buffer.coded || !buffer.defined || chance(12);
+    if (buffer.faulted || buffer.in_flight >= 3 || ((fault != Fault::none || fresh) && buffer.in_flight > 0)) {
+      decode_job_random();
+      return;
+    }
+    if (fresh) init_buffer(buffer, index);
+    if (fault == Fault::comb_list && !buffer.sg) fault = Fault::comb_read;
+
+    Mode mode = buffer.n <= 12 ? pick_mode() : Mode::single;
+    if (mode == Mode::adaptive && buffer.desc.crc_len == 0) mode = Mode::list;
+    unsigned list_size = list_size_of(mode);
+    while (list_size > 1 && (list_size << buffer.n) > (1u << build().n_max_log2)) list_size /= 2;
+    if (list_size == 1 && mode != Mode::single) mode = Mode::single;
+
+    Descriptor d = buffer.desc;
+    d.tag = next_tag++;
+    d.list_size = uint8_t(list_size);
+    d.flags |= uint16_t(PCP_FLAG_COMBINE | (buffer.sg ? PCP_FLAG_COMB_SG : 0) |
+                        (mode == Mode::adaptive ? PCP_FLAG_ADAPTIVE : 0) | (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
+                        (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
+                        (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
+    Job job;
+    job.mode = mode;
+    job.key = {buffer.profile, uint8_t(buffer.n)};
+    ++profiles[job.key].users;
+    const unsigned weight = d.k;
+    job.k_differs = fault == Fault::none && chance(4) && differing_k(d, weight);
+    job.payload = buffer.payload;
+    job.codeword = buffer.codeword;
+    job.systematic = buffer.systematic;
+    const double rate = double(weight - d.crc_len) / d.e;
+    bool clean = false;
+    const std::vector<uint8_t> input =
+        transmission(buffer.codeword, d.e, d.flags & PCP_FLAG_PUNCTURE, rate, 70, &clean);
+    job.noiseless = clean;
+    put_decode(job, d, pack_bits(buffer.frozen), input, fault, &buffer);
+
+    Job& placed = jobs[order.back()];
+    ++buffer.in_flight;
+    buffer.faulted += placed.fault != Fault::none ? 1 : 0;
+    ++buffer.chain;
+    ++counts.comb;
+    counts.comb_longest = std::max(counts.comb_longest, buffer.chain);
+  }
+
+  void encode_job_random(unsigned n = 0, bool may_differ = true, Fault fault = Fault::none) {
     const Code code = make_code(n);
     const unsigned weight = unsigned(mask_weight(code.frozen));
     Descriptor d;
@@ -423,9 +462,10 @@ class Traffic {
     d.k = uint16_t(weight);
     fill_crc(d, weight);
     Job job;
-    job.k_differs = may_differ && chance(6) && differing_k(d, weight);
-    d.flags = uint16_t((code.puncture ? PCP_FLAG_PUNCTURE : 0) | (chance(25) ? PCP_FLAG_IN_SG : 0) |
-                       (chance(25) ? PCP_FLAG_OUT_SG : 0));
+    job.k_differs = fault == Fault::none && may_differ && chance(6) && differing_k(d, weight);
+    d.flags = uint16_t((code.puncture ? PCP_FLAG_PUNCTURE : 0) |
+                       (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
+                       (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
 
     // junk in the decode-only fields
     d.list_size = uint8_t(chance(30) ? rng() : 1);
@@ -437,9 +477,17 @@ class Traffic {
     std::vector<uint8_t> payload = pack_bits(random_bits(payload_bits, rng));
     if (payload_bits % 8) payload.back() |= uint8_t(rng() << (payload_bits % 8));
     const EncodeJob model = encode_job(d, 0, mask, payload, build_accepted());
+    Pieces input_list, output_list;
     job.mask = place(mask, mask.size(), false, &d.mask_addr, &job.lists);
-    job.input = place(payload, payload.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists);
-    job.output = place({}, (d.e + 7) / 8, d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists);
+    job.input = place(payload, payload.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists, &input_list);
+    job.output = place({}, (d.e + 7) / 8, d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists, &output_list);
+    if (!job.k_differs) {
+      if (fault == Fault::mask) inject(job, fault, job.mask, true, false);
+      if (fault == Fault::input) inject(job, fault, job.input, true, false);
+      if (fault == Fault::input_list) inject(job, fault, input_list, true, false);
+      if (fault == Fault::output) inject(job, fault, job.output, false, true);
+      if (fault == Fault::output_list) inject(job, fault, output_list, true, false);
+    }
 
     Expect e;
     e.record = model.record;
@@ -449,6 +497,21 @@ class Traffic {
     submit(false, d, e, job);
   }
 
+  // a job with an error response on one of its buffers or lists
+  void fault_job_random() {
+    const unsigned roll = pick(0, 99);
+    if (roll < 35 && build_accepted().combine_en) {
+      static const Fault kinds[] = {Fault::input,     Fault::output,    Fault::comb_read,
+                                    Fault::comb_list, Fault::comb_write, Fault::comb_write};
+      comb_job_random(kinds[pick(0, 5)]);
+    } else if (roll < 70) {
+      static const Fault kinds[] = {Fault::mask, Fault::input, Fault::input_list, Fault::output, Fault::output_list};
+      decode_job_random(false, kinds[pick(0, 4)]);
+    } else {
+      static const Fault kinds[] = {Fault::mask, Fault::input, Fault::input_list, Fault::output, Fault::output_list};
+      encode_job_random(0, false, kinds[pick(0, 4)]);
+    }
+  }
   // descriptor that fails validation
   void bad_job_random() {
     const bool decode = chance(60);
@@ -539,6 +602,63 @@ class Traffic {
     submit(decode, d, e, job);
   }
 
+  // record fields that the specification leaves to one of a few values
+  std::vector<Pair> attempt_prefixes(const Job& job, const Pair& ran) {
+    std::vector<Pair> pairs{{0, 0}};
+    if (job.mode != Mode::list) pairs.push_back({1, 1});
+    if (ran.second > 1 || job.mode == Mode::list) pairs.push_back(ran);
+    return pairs;
+  }
+
+  // a DMA error on the buffer that the fault names, and what the combining buffer then holds
+  void expect_fault(Job& job, Expect& e) {
+    const Pair ran{e.record.list_used, e.record.attempts};
+    e.record.status = ST_DMA_ERROR;
+    e.record.flags = 0;
+    e.check_output = false;
+    if (!job.decode) return;
+    const bool combining = job.desc.flags & PCP_FLAG_COMBINE;
+    switch (job.fault) {
+      case Fault::output:
+        job.pairs = {ran};
+        e.record.flags = combining ? PCP_CPL_FLAG_COMB_WRITTEN : 0;
+        break;
+      case Fault::output_list:
+        job.pairs = attempt_prefixes(job, ran);
+        e.record.flags = combining ? PCP_CPL_FLAG_COMB_WRITTEN : 0;
+        break;
+      case Fault::comb_write:
+        job.pairs = attempt_prefixes(job, ran);
+        e.record.flags = PCP_CPL_FLAG_COMB_UNDEFINED;
+        break;
+      default:
+        job.pairs = {{0, 0}};
+    }
+  }
+
+  // expectations that wait for earlier records, resolved as each record is read
+  void prepare(const Completion& c) {
+    auto it = jobs.find(c.tag);
+    if (it == jobs.end() || it->second.done || it->second.lost) return;
+    Job& job = it->second;
+    Expect* e = expect_of(job);
+    if (!e) return;
+    if (job.deferred && !job.abort_strict) {
+      const DecodeJob model = decode_job(job.desc, 0, job.mask_bytes, job.input_bytes, buffers[job.comb].expected,
+                                         build_accepted());
+      set_expect(job, *e, model);
+    }
+    if (job.fault != Fault::none) expect_fault(job, *e);
+    job.expected_flags = e->record.flags;
+    if (job.pairs.empty()) return;
+    const Pair seen{c.list_used, c.attempts};
+    for (const Pair& pair : job.pairs)
+      if (pair == seen) {
+        e->record.list_used = seen.first;
+        e->record.attempts = seen.second;
+      }
+  }
+
   // completion ring consumer
   void consume(unsigned limit) {
     Ring& cpl = env.cpl;
@@ -553,11 +673,13 @@ class Traffic {
     for (unsigned i = 0; i < take; ++i) {
       uint8_t image[kCplBytes];
       env.mem.read(env.entry_addr(cpl, cpl.cons, kCplBytes), image, kCplBytes);
-      env.check_record(record_from_image(image));
+      const CplRecord record = record_from_image(image);
+      prepare(record.c);
+      env.check_record(record);
+      after_records();
       ++cpl.cons;
     }
     if (take) env.wr_ring(cpl, PCP_RING_CONS, cpl.cons);
-    after_records();
   }
 
   void service(unsigned cycles) {
@@ -568,6 +690,96 @@ class Traffic {
       lag_until = 0;
     }
     consume(partial ? partial : 0xFFFF);
+  }
+
+  std::vector<uint8_t> bytes_of(const Pieces& pieces) {
+    std::vector<uint8_t> bytes;
+    for (auto& piece : pieces) {
+      const std::vector<uint8_t> part = env.mem.bytes(piece.first, piece.second);
+      bytes.insert(bytes.end(), part.begin(), part.end());
+    }
+    return bytes;
+  }
+
+  void check_buffer(const CombBuffer& buffer, uint32_t tag) {
+    const std::vector<uint8_t> seen = bytes_of(buffer.pieces);
+    for (size_t i = 0; i < seen.size(); ++i)
+      if (!check(seen[i] == buffer.expected[i], "combining buffer after tag %08x: byte %zu is %d, expected %d", tag, i,
+                 int(int8_t(seen[i])), int(int8_t(buffer.expected[i]))))
+        return;
+    bool guards = true;
+    for (auto& piece : buffer.pieces)
+      for (unsigned i = 0; i < 16; ++i)
+        guards = guards && env.mem.rd8(piece.first - 16 + i) == kGuard &&
+                 env.mem.rd8(piece.first + piece.second + i) == kGuard;
+    check(guards, "combining buffer after tag %08x: bytes next to it were written", tag);
+  }
+
+  // the record's combining flags decide what the buffer holds from now on
+  void settle_comb(Job& job, const Completion& c) {
+    CombBuffer& buffer = buffers[job.comb];
+    --buffer.in_flight;
+    buffer.faulted -= job.fault != Fault::none ? 1 : 0;
+    buffer.resolved_log = env.mem.log().size();
+    // Flags that differ from a certain expectation are reported by check_record, and the buffer is
+    // then followed by the expectation, so that one wrong record does not fail every later job on it.
+    uint8_t flags = c.flags;
+    if (!job.abort_either && (flags & 6) != (job.expected_flags & 6)) flags = job.expected_flags;
+    const bool written = (flags & PCP_CPL_FLAG_COMB_WRITTEN) || (c.status == ST_OK && !job.comb_after.empty());
+    const bool undefined = flags & PCP_CPL_FLAG_COMB_UNDEFINED;
+    check(!(written && undefined), "decode tag %08x: COMB_WRITTEN and COMB_UNDEFINED together", c.tag);
+    if (c.status == ST_ABORTED)
+      check(!written && !undefined, "decode tag %08x: ABORTED with combining flags %x", c.tag, c.flags);
+    if (written && check(!job.comb_after.empty(), "decode tag %08x: COMB_WRITTEN on a job that writes no sums", c.tag)) {
+      for (size_t i = 0; i < job.comb_after.size(); ++i) buffer.expected[i] = uint8_t(job.comb_after[i]);
+      ++counts.comb_written;
+    } else if (undefined) {
+      buffer.defined = false;
+      ++counts.comb_undefined;
+    } else {
+      ++counts.comb_untouched;
+    }
+    if (buffer.in_flight == 0 && buffer.defined) check_buffer(buffer, c.tag);
+  }
+
+  // invariants of every decoded frame, on the bytes the block wrote
+  void check_frame(const Job& job, const Completion& c) {
+    const Descriptor& d = job.desc;
+    const std::vector<uint8_t> bytes = bytes_of(job.output);
+    const std::vector<int> positions = info_positions(job.frozen);
+    if (d.flags & PCP_FLAG_OUT_CODEWORD) {
+      char what[64];
+      std::snprintf(what, sizeof what, "decode tag %08x", c.tag);
+      check_codeword(bytes, job.frozen, what);
+      const std::vector<uint8_t> estimate = unpack_bits(bytes, job.frozen.size());
+      std::vector<uint8_t> info;
+      for (int position : positions) info.push_back(estimate[size_t(position)]);
+      const std::vector<uint8_t> again = encode_codeword(info, job.frozen);
+      const bool systematic = again == estimate;
+      if (job.systematic)
+        check(systematic, "decode tag %08x: re-encoding the information bits of the codeword output does not give it back",
+              c.tag);
+      ++counts.reencoded;
+    }
+    if (!exact_expected(job)) return;
+    std::vector<uint8_t> sent = job.codeword;
+    if (!(d.flags & PCP_FLAG_OUT_CODEWORD)) {
+      sent.clear();
+      for (unsigned j = 0; j < unsigned(d.k - d.crc_len); ++j) sent.push_back(job.codeword[size_t(positions[j])]);
+    }
+    check(bytes == pack_bits(sent), "decode tag %08x: a noiseless frame is not decoded exactly", c.tag);
+    if (d.crc_len)
+      check(c.flags & PCP_CPL_FLAG_CRC_OK, "decode tag %08x: CRC_OK clear on a noiseless frame", c.tag);
+    ++counts.noiseless_exact;
+  }
+
+  void tally(const Job& job, const Completion& c) {
+    if (job.abort_either) ++(c.status == ST_ABORTED ? counts.either_aborted : counts.either_own);
+    if (!job.decode || c.status != ST_OK) return;
+    if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
+    if (job.mode == Mode::adaptive) ++counts.adaptive_ok;
+    if (c.attempts == 2) ++counts.retries;
+    if (job.desc.crc_len && !(c.flags & PCP_CPL_FLAG_CRC_OK)) ++counts.crc_failed;
   }
 
   // record checks beyond the model
@@ -582,7 +794,10 @@ class Traffic {
         continue;
       }
       job.done = true;
+      if (job.fault_handle >= 0) env.mem.remove_error(job.fault_handle);
       if (job.decode) --profiles[job.key].users;
+      if (job.comb >= 0) settle_comb(job, c);
+      tally(job, c);
       const char* kind = job.decode ? "decode" : "encode";
       if (c.status == ST_ABORTED) ++counts.aborted_seen;
       if (c.status == ST_OK) {
@@ -590,30 +805,39 @@ class Traffic {
         check(uint64_t(c.cycles) + c.select_cycles <= elapsed,
               "%s tag %08x: CYCLES %u and SELECT_CYCLES %u exceed the %llu cycles since it was queued", kind, c.tag,
               c.cycles, c.select_cycles, (unsigned long long)elapsed);
+        if (job.decode) check_frame(job, c);
         continue;
       }
       if (job.fields_bad && !job.decode)
         check(c.cycles == 0 && c.select_cycles == 0, "encode tag %08x: cycle counts %u %u on a job that never ran",
               c.tag, c.cycles, c.select_cycles);
-      if (c.status == ST_ABORTED && job.decode)
-        check(c.list_used <= 1 && c.attempts <= 1, "decode tag %08x: ABORTED with LIST_USED %u ATTEMPTS %u", c.tag,
-              c.list_used, c.attempts);
+      if (c.status == ST_ABORTED && job.decode) {
+        const Pair seen{c.list_used, c.attempts};
+        const Pair ran = job.mode == Mode::single ? Pair{1, 1} : job.mode == Mode::list
+                                                                    ? Pair{job.desc.list_size, 1}
+                                                                    : Pair{job.desc.list_size, 2};
+        const std::vector<Pair> pairs = attempt_prefixes(job, ran);
+        check(std::find(pairs.begin(), pairs.end(), seen) != pairs.end(),
+              "decode tag %08x: ABORTED with LIST_USED %u ATTEMPTS %u", c.tag, c.list_used, c.attempts);
+      }
       if (c.status == ST_ABORTED && job.decode && job.abort_strict)
         check(c.cycles == 0 && c.select_cycles == 0,
               "decode tag %08x: aborted before its LLRs were read, yet CYCLES %u and SELECT_CYCLES %u", c.tag, c.cycles,
               c.select_cycles);
 
-      // no output write without OK
+      // no output write without OK, but a failed write of the output itself or of the sums beside it
+      if (job.fault == Fault::output || job.fault == Fault::output_list || job.fault == Fault::comb_write) continue;
       const auto& log = env.mem.log();
       for (size_t i = job.put_log; i < log.size(); ++i) {
         const AxiAccess& a = log[i];
         const uint64_t lo = a.addr & ~uint64_t(15);
-        if (a.write && a.id != 0 && overlaps(lo, lo + 16ull * a.beats, job.output)) {
+        if (a.write && a.id != kRecordWrite && overlaps(lo, lo + 16ull * a.beats, job.output)) {
           fail("%s tag %08x index %u: ended %s after a write to its output at cycle %llu", kind, c.tag, job.index,
                status_name(c.status).c_str(), (unsigned long long)a.cycle);
           break;
         }
-        if (job.k_differs && job.decode && !a.write && a.id == 2 && overlaps(lo, lo + 16ull * a.beats, job.input)) {
+        if (job.k_differs && job.decode && !a.write && a.id == kLlrRead &&
+            overlaps(lo, lo + 16ull * a.beats, job.input)) {
           fail("decode tag %08x index %u: LLRs read although K differs from the mask", c.tag, job.index);
           break;
         }
@@ -621,13 +845,13 @@ class Traffic {
     }
   }
 
-  // pieces covered by bursts whose data has all arrived
-  bool delivered(const Job& job, const Pieces& pieces, unsigned id, uint64_t until) {
+  // pieces covered by bursts from log entry from on whose data has all arrived
+  bool delivered(size_t from, const Pieces& pieces, unsigned id, uint64_t until) {
     const auto& log = env.mem.log();
     read_done.resize(log.size(), 0);
     for (auto& piece : pieces) {
       std::vector<std::pair<uint64_t, uint64_t>> spans;
-      for (size_t i = job.put_log; i < log.size() && log[i].cycle <= until; ++i) {
+      for (size_t i = from; i < log.size() && log[i].cycle <= until; ++i) {
         const AxiAccess& a = log[i];
         if (a.write || a.id != id || read_done[i] == 0 || read_done[i] > until) continue;
         const uint64_t lo = a.addr & ~uint64_t(15);
@@ -682,11 +906,11 @@ class Traffic {
     // the hold comes after any wait for the jobs of an old mask, which need their own reads
     quiet = true;
     if (decode)
-      decode_job_random(false);
+      decode_job_random(false, Fault::none, int(Mode::single));
     else
       encode_job_random(0, false);
     quiet = false;
-    env.mem.hold_reads(1u << (decode ? 2 : 4));
+    env.mem.hold_reads(1u << (decode ? kLlrRead : kEncMaskRead));
     const Job& job = jobs[order.back()];
     abort_soon(decode, job.index);
     check(job.abort_strict, "%s tag %08x: the abort with its reads held did not find it fetched and unread",
@@ -702,7 +926,7 @@ class Traffic {
     std::vector<uint32_t> open, closed;
     for (uint32_t tag : order) {
       const Job& job = jobs[tag];
-      if (job.decode != decode) continue;
+      if (job.decode != decode || job.lost) continue;
       (job.done ? closed : open).push_back(tag);
     }
     uint16_t index = uint16_t(ring.prod + pick(0, 3));
@@ -714,13 +938,28 @@ class Traffic {
     abort_index(decode, index);
   }
 
+  // a combining job reads its buffer after the earlier job on it has written it back, so its own
+  // reads and write-back are the buffer's bursts after that job's record; with an earlier job
+  // still unresolved the two cannot be told apart
+  size_t comb_from(const Job& job, bool* unresolved) {
+    *unresolved = false;
+    for (uint32_t tag : order) {
+      const Job& other = jobs[tag];
+      if (tag < job.tag && other.comb == job.comb && !other.done && !other.lost) *unresolved = true;
+    }
+    return std::max(job.put_log, buffers[job.comb].resolved_log);
+  }
+
   // abort outcome
   void abort_index(bool decode, uint16_t index) {
     Ring& ring = decode ? env.dec : env.enc;
     Job* target = nullptr;
     for (uint32_t tag : order)
       if (jobs[tag].decode == decode && jobs[tag].index == index) target = &jobs[tag];
-    if (target && target->done) target = nullptr;
+    if (target && (target->done || target->lost)) target = nullptr;
+
+    // a job with an injected error is left alone, so that its status is the error's
+    if (target && target->fault != Fault::none) return;
 
     const uint16_t cons = uint16_t(env.rd_ring(ring, PCP_RING_CONS));
     env.wr(decode ? PCP_DEC_ABORT : PCP_ENC_ABORT, index);
@@ -736,31 +975,51 @@ class Traffic {
     const bool fetched = uint16_t(cons - index) >= 1 && uint16_t(cons - index) < 0x8000;
     bool maybe_fetched = fetched;
     for (size_t i = target->put_log; i < log.size() && log[i].cycle <= edge && !maybe_fetched; ++i)
-      maybe_fetched = !log[i].write && log[i].id == 0 && log[i].addr <= target->entry &&
+      maybe_fetched = !log[i].write && log[i].id == kDescRead && log[i].addr <= target->entry &&
                       target->entry < (log[i].addr & ~uint64_t(15)) + 16ull * log[i].beats;
     bool output_started = false;
     for (size_t i = target->put_log; i < log.size() && log[i].cycle <= edge; ++i) {
       const uint64_t lo = log[i].addr & ~uint64_t(15);
-      output_started = output_started ||
-                       (log[i].write && log[i].id != 0 && overlaps(lo, lo + 16ull * log[i].beats, target->output));
+      output_started = output_started || (log[i].write && log[i].id != kRecordWrite && log[i].id != kCombWrite &&
+                                          overlaps(lo, lo + 16ull * log[i].beats, target->output));
+    }
+
+    // the write-back of the sums begins after the last beat of both reads
+    const bool combining = target->comb >= 0 && !target->fields_bad;
+    bool unresolved = false;
+    size_t from = target->put_log;
+    bool sums_started = false;
+    if (combining) {
+      const Pieces& pieces = buffers[target->comb].pieces;
+      from = comb_from(*target, &unresolved);
+      for (size_t i = from; i < log.size() && log[i].cycle <= edge; ++i) {
+        const uint64_t lo = log[i].addr & ~uint64_t(15);
+        sums_started = sums_started ||
+                       (log[i].write && log[i].id == kCombWrite && overlaps(lo, lo + 16ull * log[i].beats, pieces));
+      }
     }
 
     enum { none, either, strict } effect = none;
     if (!maybe_fetched || target->fields_bad || output_started) {
       effect = none;
+    } else if (combining && unresolved) {
+      effect = either;
+    } else if (sums_started) {
+      effect = none;
     } else if (!fetched || target->k_differs) {
       effect = either;
     } else {
       // the decoder needs every LLR and the encoder the whole mask before write-back can begin
-      const bool inputs_read = decode ? delivered(*target, target->input, 2, edge + 2)
-                                      : delivered(*target, target->mask, 4, edge + 2);
+      bool inputs_read = decode ? delivered(target->put_log, target->input, kLlrRead, edge + 2)
+                                : delivered(target->put_log, target->mask, kEncMaskRead, edge + 2);
+      if (combining) inputs_read = inputs_read && delivered(from, buffers[target->comb].pieces, kCombRead, edge + 2);
       effect = inputs_read ? either : strict;
     }
-    note("abort %s index %u at cycle %llu: cons %u, fetched %d, output started %d, effect %d",
+    note("abort %s index %u at cycle %llu: cons %u, fetched %d, output started %d, sums started %d, effect %d",
          decode ? "decode" : "encode", index, (unsigned long long)edge, cons, int(fetched), int(output_started),
-         int(effect));
+         int(sums_started), int(effect));
     if (effect == none) {
-      if (output_started)
+      if (output_started || sums_started)
         ++counts.abort_late;
       else if (fetched && target->fields_bad)
         ++counts.abort_failed;
@@ -772,6 +1031,7 @@ class Traffic {
     if (!e) return;
     if (effect == strict || target->abort_strict) {
       target->abort_strict = true;
+      target->abort_either = false;
       e->record = Completion();
       e->record.tag = target->tag;
       e->record.type = decode ? 0 : 1;
@@ -781,12 +1041,13 @@ class Traffic {
       e->status_either_ok_or_aborted = false;
       ++counts.abort_strict;
     } else {
+      target->abort_either = true;
       e->status_either_ok_or_aborted = true;
       ++counts.abort_either;
     }
   }
 
-  void finish() {
+  void drain_all(const char* what) {
     ring_both();
     lag_until = 0;
     partial = 0;
@@ -798,21 +1059,113 @@ class Traffic {
         for (const auto* queue : {&env.dec_expect, &env.enc_expect})
           for (const Expect& e : *queue)
             waiting += " " + std::string(e.decode ? "decode" : "encode") + "/" + std::to_string(e.index);
-        fatal("records missing after 8000000 cycles (CPL_PROD %u, DEC_CONS %u, ENC_CONS %u, STATUS 0x%x):%s",
-              env.rd_ring(env.cpl, PCP_RING_PROD), env.rd_ring(env.dec, PCP_RING_CONS),
+        fatal("%s: records missing after 8000000 cycles (CPL_PROD %u, DEC_CONS %u, ENC_CONS %u, STATUS 0x%x):%s",
+              what, env.rd_ring(env.cpl, PCP_RING_PROD), env.rd_ring(env.dec, PCP_RING_CONS),
               env.rd_ring(env.enc, PCP_RING_CONS), env.rd(PCP_STATUS), waiting.c_str());
       }
       service(32);
     }
   }
 
+  // STOP ends the fetch; at IDLE every fetched job has its record, and nothing more is fetched
+  void stop_until_idle() {
+    ring_both();
+    lag_until = 0;
+    partial = 0;
+    until_full = false;
+    env.wr(PCP_CTRL, ctrl | PCP_CTRL_STOP);
+    const uint64_t end = env.tb.cycle() + 8000000;
+    while (!(env.rd(PCP_STATUS) & PCP_STATUS_IDLE)) {
+      if (env.tb.cycle() > end) fatal("STATUS.IDLE not set within 8000000 cycles of STOP");
+      service(pick(4, 40));
+    }
+    const uint16_t dec_cons = uint16_t(env.rd_ring(env.dec, PCP_RING_CONS));
+    const uint16_t enc_cons = uint16_t(env.rd_ring(env.enc, PCP_RING_CONS));
+    check(env.mem.idle(), "bursts outstanding at IDLE after STOP");
+    consume(0xFFFF);
+    for (uint32_t tag : order) {
+      const Job& job = jobs[tag];
+      if (job.done || job.lost) continue;
+      const uint16_t cons = job.decode ? dec_cons : enc_cons;
+      const bool fetched = uint16_t(cons - job.index) >= 1 && uint16_t(cons - job.index) < 0x8000;
+      check(!fetched, "%s tag %08x index %u: fetched before IDLE after STOP, yet no record", job.decode ? "decode" : "encode",
+            tag, job.index);
+    }
+    service(pick(100, 2000));
+    PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_IDLE, PCP_STATUS_IDLE, "STATUS.IDLE while STOP holds");
+    PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), dec_cons, "DEC_CONS while STOP holds");
+    PCP_CHECK_EQ(env.rd_ring(env.enc, PCP_RING_CONS), enc_cons, "ENC_CONS while STOP holds");
+    ++counts.stops;
+  }
+
+  // software gives up every job without a record; a buffer that a lost job may have written is undefined
+  void forget_jobs(bool mid_traffic) {
+    for (uint32_t tag : order) {
+      Job& job = jobs[tag];
+      if (job.done || job.lost) continue;
+      job.lost = true;
+      ++counts.lost;
+      if (job.fault_handle >= 0) env.mem.remove_error(job.fault_handle);
+      if (job.decode) --profiles[job.key].users;
+      if (job.comb < 0) continue;
+      CombBuffer& buffer = buffers[job.comb];
+      --buffer.in_flight;
+      buffer.faulted -= job.fault != Fault::none ? 1 : 0;
+      if (mid_traffic) buffer.defined = false;
+    }
+    env.dec_expect.clear();
+    env.enc_expect.clear();
+    published[0] = published[1] = true;
+  }
+
+  // the block comes out of reset with its rings disabled and its indices at zero
+  void restart() {
+    PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after reset");
+    PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after reset");
+    PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), 0, "DEC_CONS after reset");
+    PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), 0, "CPL_PROD after reset");
+    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), 0, "IRQ_STATUS after reset");
+    read_done.resize(env.mem.log().size(), 0);
+    read_next.fill(env.mem.log().size());
+    any_b0 = false;
+    last_clear = env.tb.cycle();
+    resetting = false;
+    irq_enable = chance(70) ? 0xF : PCP_IRQ_CPL;
+    env.wr(PCP_IRQ_ENABLE, irq_enable);
+    ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
+    env.start(pick(1, 4), pick(1, 4), pick(1, 4), ctrl);
+  }
+
+  void reset_block_alone() {
+    stop_until_idle();
+    resetting = true;
+    irq_enable = 0;
+    env.tb.reset_block(pick(1, 8));
+    forget_jobs(false);
+    ++counts.block_resets;
+    restart();
+  }
+
+  // block and memory together, with jobs and bursts in flight
+  void reset_everything() {
+    ring_both();
+    service(pick(1, 3000));
+    resetting = true;
+    irq_enable = 0;
+    env.tb.reset_all(pick(1, 8));
+    forget_jobs(true);
+    ++counts.full_resets;
+    restart();
+  }
+
   // bursts against the buffers of their clients
   void check_accesses() {
-    enum { rings, masks, inputs, lists, outputs, records, kinds };
+    enum { rings, masks, inputs, lists, outputs, records, combs, kinds };
     std::vector<std::vector<std::pair<uint64_t, uint64_t>>> regions(kinds);
-    for (const Ring* ring : {&env.dec, &env.enc})
-      regions[rings].push_back({ring->base, ring->base + uint64_t(ring->size()) * kDescBytes});
-    regions[records].push_back({env.cpl.base, env.cpl.base + uint64_t(env.cpl.size()) * kCplBytes});
+    for (const auto& ring : ring_regions) regions[rings].push_back(ring);
+    for (const auto& ring : record_regions) regions[records].push_back(ring);
+    for (auto& piece : comb_regions) regions[combs].push_back({piece.first, piece.first + piece.second});
+    for (auto& piece : comb_lists) regions[lists].push_back({piece.first, piece.first + piece.second});
     for (auto& entry : jobs) {
       const Job& job = entry.second;
       for (auto& piece : job.mask) regions[masks].push_back({piece.first, piece.first + piece.second});
@@ -832,10 +1185,13 @@ class Traffic {
     unsigned stray = 0;
     for (const AxiAccess& a : env.mem.log()) {
       int kind = -1;
-      if (a.write) kind = a.id == 0 ? records : (a.id == 2 || a.id == 3) ? outputs : -1;
+      if (a.write)
+        kind = a.id == kRecordWrite ? records : a.id == kCombWrite ? combs
+             : (a.id == kResultWrite || a.id == kEncodeWrite) ? outputs : -1;
       if (!a.write)
-        kind = a.id == 0 ? rings : (a.id == 1 || a.id == 4) ? masks : (a.id == 2 || a.id == 5) ? inputs
-             : a.id == 7 ? lists : -1;
+        kind = a.id == kDescRead ? rings : (a.id == kDecMaskRead || a.id == kEncMaskRead) ? masks
+             : (a.id == kLlrRead || a.id == kPayloadRead) ? inputs : a.id == kCombRead ? combs
+             : a.id == kListRead ? lists : -1;
       const uint64_t first = a.addr & ~uint64_t(15);
       for (unsigned beat = 0; beat < a.beats; ++beat) {
         const uint64_t lo = first + 16ull * beat;
@@ -850,12 +1206,19 @@ class Traffic {
     check(stray == 0, "%u bursts outside the buffers of their clients", stray);
   }
 
+  void note_rings() {
+    for (const Ring* ring : {&env.dec, &env.enc})
+      ring_regions.push_back({ring->base, ring->base + uint64_t(ring->size()) * kDescBytes});
+    record_regions.push_back({env.cpl.base, env.cpl.base + uint64_t(env.cpl.size()) * kCplBytes});
+  }
+
   void run(const Variant& variant) {
     env.power_on();
     watch_irq();
     irq_enable = chance(70) ? 0xF : PCP_IRQ_CPL;
     env.wr(PCP_IRQ_ENABLE, irq_enable);
-    env.start(pick(1, 4), pick(1, 4), pick(1, 4));
+    env.start(pick(1, 4), pick(1, 4), pick(1, 4), ctrl);
+    note_rings();
     note("rings of %u decode, %u encode and %u completion entries", env.dec.size(), env.enc.size(), env.cpl.size());
 
     for (unsigned n = 0; n < variant.jobs; ++n) {
@@ -875,12 +1238,31 @@ class Traffic {
         partial = chance(40) ? pick(1, 3) : 0;
         ++counts.lags;
       }
+
+      // stop and resume, stop and reset the block alone, reset everything in mid-traffic
+      if (n == variant.jobs / 4 || (n > 0 && chance(1))) {
+        stop_until_idle();
+        env.wr(PCP_CTRL, ctrl);
+      }
+      if (n == variant.jobs * 2 / 5) {
+        reset_block_alone();
+        note_rings();
+      }
+      if (n == variant.jobs * 3 / 4) {
+        reset_everything();
+        note_rings();
+      }
+
       const unsigned roll = pick(0, 99);
       if (roll < 2)
         encode_burst();
-      else if (roll < 10)
+      else if (roll < 9)
         bad_job_random();
-      else if (roll < 58)
+      else if (roll < 16)
+        fault_job_random();
+      else if (roll < 30)
+        comb_job_random();
+      else if (roll < 62)
         decode_job_random();
       else
         encode_job_random();
@@ -895,7 +1277,7 @@ class Traffic {
       if (chance(5)) clear_cpl_cause();
       service(pick(0, 3) == 0 ? pick(100, 3000) : pick(1, 60));
     }
-    finish();
+    drain_all("end of traffic");
 
     // interrupt and idle at the end
     env.tb.step(kIrqSlack + 8);
@@ -916,35 +1298,55 @@ class Traffic {
     check(env.mem.idle(), "bursts outstanding at the end");
     check_accesses();
     for (auto& entry : jobs)
-      check(entry.second.done, "no record for %s tag %08x", entry.second.decode ? "decode" : "encode", entry.first);
+      check(entry.second.done || entry.second.lost, "no record for %s tag %08x", entry.second.decode ? "decode" : "encode",
+            entry.first);
+    for (const CombBuffer& buffer : buffers)
+      if (buffer.coded && buffer.defined) check_buffer(buffer, 0);
+    report(variant);
+  }
 
-    // stimulus reach
+  // stimulus reach, then one line of counts
+  void report(const Variant& variant) {
+    const Build accepted = build_accepted();
     check(counts.abort_strict > 0 && counts.aborted_seen > 0, "no job was aborted");
     check(counts.mask_changes > 0, "no profile ID changed its mask");
     check(counts.cpl_full > 0, "the completion ring never filled");
-    std::printf("random traffic seed %llx: %u decode, %u encode, %u INVALID, %u UNSUPPORTED, %u with K off the mask,"
-                " %u aborts (%u must abort, %u either, %u after write-back began, %u of failed jobs, %u no effect,"
-                " %u ABORTED),"
-                " %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
-                (unsigned long long)variant.seed, counts.decode, counts.encode, counts.invalid, counts.unsupported,
-                counts.k_differs, counts.aborts, counts.abort_strict, counts.abort_either, counts.abort_late,
-                counts.abort_failed, counts.abort_no_effect, counts.aborted_seen, counts.flushes, counts.mask_changes,
-                counts.lags, counts.cpl_full, (unsigned long long)env.tb.cycle());
+    check(counts.noiseless_exact > 0 && counts.reencoded > 0, "no noiseless frame or codeword output was checked");
+    check(counts.stops > 0 && counts.block_resets > 0 && counts.full_resets > 0, "a stop or reset did not run");
+    unsigned faults = 0;
+    for (unsigned count : counts.faults) faults += count;
+    check(faults > 0, "no error response was injected");
+    if (accepted.list_en) {
+      for (unsigned log2 = 1; log2 <= 3; ++log2)
+        check(counts.list_ok[log2] > 0, "no list decode at L = %u completed OK", 1u << log2);
+      check(counts.adaptive_ok > 0 && counts.retries > 0, "no adaptive job completed OK after a retry");
+    }
+    if (accepted.combine_en)
+      check(counts.comb_written > 0 && counts.comb_deferred > 0 && counts.comb_longest >= 3,
+            "no combining buffer took three jobs in sequence with sums written");
+    std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u at L=2/4/8, adaptive OK %u with %u"
+                " retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record, %u written, %u"
+                " undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u UNSUPPORTED, %u with K off"
+                " the mask\n",
+                (unsigned long long)variant.seed, counts.decode, counts.list_ok[0], counts.list_ok[1],
+                counts.list_ok[2], counts.list_ok[3], counts.adaptive_ok, counts.retries, counts.crc_failed,
+                counts.encode, counts.comb, counts.comb_deferred, counts.comb_written, counts.comb_undefined,
+                counts.comb_untouched, counts.comb_inits, counts.comb_longest, counts.invalid, counts.unsupported,
+                counts.k_differs);
+    std::string fault_line;
+    for (int kind = 1; kind < int(Fault::kinds); ++kind)
+      fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";
+    std::printf("  errors injected:%s noiseless frames exact %u, codeword outputs re-encoded %u\n", fault_line.c_str(),
+                counts.noiseless_exact, counts.reencoded);
+    std::printf("  %u aborts (%u must abort, %u either: %u ABORTED and %u own status, %u after write-back began, %u of"
+                " failed jobs, %u no effect, %u ABORTED), %u stops, %u block resets, %u full resets, %u jobs lost to"
+                " resets, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
+                counts.aborts, counts.abort_strict, counts.abort_either, counts.either_aborted, counts.either_own,
+                counts.abort_late, counts.abort_failed, counts.abort_no_effect, counts.aborted_seen, counts.stops,
+                counts.block_resets, counts.full_resets, counts.lost, counts.flushes, counts.mask_changes, counts.lags,
+                counts.cpl_full, (unsigned long long)env.tb.cycle());
   }
 };
-
-AxiMemConfig traffic_memory(uint64_t seed) {
-  std::mt19937_64 rng(seed);
-  AxiMemConfig config = AxiMemConfig::stress();
-  config.ar_ready_pct = 20 + unsigned(rng() % 81);
-  config.aw_ready_pct = 20 + unsigned(rng() % 81);
-  config.w_ready_pct = 15 + unsigned(rng() % 86);
-  config.r_valid_pct = 30 + unsigned(rng() % 71);
-  config.b_valid_pct = 30 + unsigned(rng() % 71);
-  config.rd_lat_max = 10 + unsigned(rng() % 90);
-  config.wr_lat_max = 10 + unsigned(rng() % 60);
-  return config;
-}
 
 void random_traffic(const Variant& variant) {
   // the suite seed moves the traffic only when it differs from the default of 1

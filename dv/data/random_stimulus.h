@@ -1,0 +1,330 @@
+#ifndef PCP_RANDOM_STIMULUS_H
+#define PCP_RANDOM_STIMULUS_H
+
+#include "data_env.h"
+
+namespace pcp {
+
+using Pieces = std::vector<std::pair<uint64_t, size_t>>;
+
+inline bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
+  for (auto& piece : pieces)
+    if (lo < piece.first + piece.second && piece.first < hi) return true;
+  return false;
+}
+
+// decode modes of the traffic
+enum class Mode { single, list, adaptive };
+
+// buffers that an injected error response can hit
+enum class Fault { none, mask, input, input_list, output, output_list, comb_read, comb_list, comb_write, kinds };
+
+inline const char* fault_name(Fault fault) {
+  static const char* names[] = {"none",   "mask",        "input",     "input list", "output",
+                                "output list", "comb read", "comb list", "comb write"};
+  return names[int(fault)];
+}
+
+struct Variant {
+  uint64_t seed;
+  unsigned jobs;
+};
+
+struct Job {
+  bool decode = true;
+  Mode mode = Mode::single;
+  uint16_t index = 0;
+  uint32_t tag = 0;
+  bool fields_bad = false;
+  bool k_differs = false;
+  bool abort_strict = false;
+  bool abort_either = false;
+  bool done = false;
+  bool lost = false;
+  uint64_t put_cycle = 0;
+  size_t put_log = 0;
+  uint64_t entry = 0;
+  Pieces mask;
+  Pieces input;
+  Pieces output;
+  Pieces lists;
+  std::pair<uint16_t, uint8_t> key{0, 0};
+
+  // model inputs, kept for jobs whose expectation waits for an earlier job
+  Descriptor desc;
+  std::vector<uint8_t> mask_bytes;
+  std::vector<uint8_t> input_bytes;
+  std::vector<uint8_t> frozen;
+
+  // combining
+  int comb = -1;
+  bool deferred = false;
+  uint8_t expected_flags = 0;
+  std::vector<int8_t> comb_after;
+
+  // injected error
+  Fault fault = Fault::none;
+  int fault_handle = -1;
+  std::vector<std::pair<uint8_t, uint8_t>> pairs;
+
+  // sent frame
+  bool noiseless = false;
+  bool systematic = false;
+  std::vector<uint8_t> codeword;
+  std::vector<uint8_t> payload;
+};
+
+struct Profile {
+  std::vector<uint8_t> frozen;
+  unsigned e = 0;
+  bool puncture = false;
+  unsigned users = 0;
+};
+
+// a combining buffer as software keeps it: one code, one payload, the sums it must hold
+struct CombBuffer {
+  unsigned n = 5;
+  bool sg = false;
+  uint64_t address = 0;
+  Pieces pieces;
+  Pieces lists;
+  std::vector<uint8_t> expected;
+  bool defined = false;
+  bool coded = false;
+  unsigned in_flight = 0;
+  unsigned faulted = 0;
+  unsigned chain = 0;
+  size_t resolved_log = 0;
+  bool systematic = false;
+  uint16_t profile = 0;
+  Descriptor desc;
+  std::vector<uint8_t> frozen;
+  std::vector<uint8_t> codeword;
+  std::vector<uint8_t> payload;
+};
+
+struct Counts {
+  unsigned decode = 0, encode = 0, invalid = 0, unsupported = 0, k_differs = 0;
+  unsigned aborts = 0, abort_strict = 0, abort_either = 0, abort_late = 0, abort_failed = 0, abort_no_effect = 0;
+  unsigned aborted_seen = 0, either_aborted = 0, either_own = 0, flushes = 0, mask_changes = 0, lags = 0,
+           cpl_full = 0;
+  unsigned list[4] = {0, 0, 0, 0}, list_ok[4] = {0, 0, 0, 0}, adaptive = 0, adaptive_ok = 0, retries = 0;
+  unsigned crc_failed = 0, noiseless_exact = 0, reencoded = 0;
+  unsigned comb = 0, comb_deferred = 0, comb_written = 0, comb_undefined = 0, comb_untouched = 0, comb_inits = 0,
+           comb_longest = 0;
+  unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
+  unsigned stops = 0, block_resets = 0, full_resets = 0, lost = 0;
+};
+
+// random codes, masks and frames of the traffic
+class Stimulus {
+ public:
+  explicit Stimulus(uint64_t seed) : rng(seed ^ 0x7A11C0FFEEULL) {}
+
+  std::mt19937_64 rng;
+
+  unsigned pick(unsigned lo, unsigned hi) { return hi <= lo ? lo : lo + unsigned(rng() % (hi - lo + 1)); }
+  bool chance(unsigned percent) { return rng() % 100 < percent; }
+
+  // lengths weighted to short and medium codes
+  unsigned pick_n() {
+    const unsigned roll = pick(0, 99);
+    if (roll < 45) return pick(5, 8);
+    if (roll < 80) return pick(9, 11);
+    if (roll < 93) return pick(12, 13);
+    return pick(14, 15);
+  }
+
+  // list lengths keep N at or below 4,096 and L·N within the build's N_MAX
+  unsigned pick_list_n(unsigned list_size) {
+    unsigned top = std::min(12, build().n_max_log2);
+    while (top > 5 && (list_size << top) > (1u << build().n_max_log2)) --top;
+    const unsigned roll = pick(0, 99);
+    if (roll < 55) return pick(5, std::min(top, 8u));
+    if (roll < 90) return pick(5, std::min(top, 10u));
+    return pick(5, top);
+  }
+
+  uint32_t pick_poly(unsigned crc_len) {
+    static const uint32_t standard[25] = {0,       0x1,     0x3,     0x3,      0x3,      0x15,     0x21,
+                                          0x09,    0x07,    0x119,   0x233,    0x621,    0x80F,    0x1CF5,
+                                          0x202F,  0x4599,  0x1021,  0x1685B,  0x23979,  0x6FB57,  0x8810,
+                                          0x102899, 0x308FD3, 0x540DF0, 0x864CFB};
+    if (crc_len == 0) return chance(50) ? uint32_t(rng()) : 0;
+    const uint32_t low = (1u << crc_len) - 1;
+    uint32_t poly = 0;
+    switch (pick(0, 3)) {
+      case 0:
+        poly = standard[crc_len];
+        break;
+      case 1:
+        poly = low;
+        break;
+      default:
+        poly = (uint32_t(rng()) | 1u) & low;
+    }
+    if (chance(50)) poly |= uint32_t(rng()) & ~low;
+    return poly;
+  }
+
+  uint32_t pick_init(unsigned crc_len) {
+    const uint32_t low = crc_len ? (1u << crc_len) - 1 : 0;
+    uint32_t init = 0;
+    switch (pick(0, 2)) {
+      case 0:
+        break;
+      case 1:
+        init = low;
+        break;
+      default:
+        init = uint32_t(rng()) & low;
+    }
+    if (chance(40)) init |= uint32_t(rng()) & ~low;
+    return init;
+  }
+
+  // frozen set of weight k with the removed positions frozen; ordered tells a reliability order
+  std::vector<uint8_t> make_mask(unsigned n, unsigned k, unsigned e, bool puncture, bool* ordered) {
+    const unsigned length = 1u << n;
+    const double design_db = double(pick(0, 12)) / 2.0 - 1.0;
+    std::vector<uint8_t> frozen = rate_matched_mask(int(n), int(k), int(e), puncture, design_db);
+    const unsigned first = puncture ? length - e : 0;
+    std::vector<unsigned> kept;
+    for (unsigned i = first; i < first + e; ++i) kept.push_back(i);
+    const unsigned kind = pick(0, 9);
+    *ordered = kind < 5 || k == e;
+    if (*ordered) return frozen;
+    if (kind < 7) {
+      // reliability order with a few swaps
+      const unsigned swaps = pick(1, 4);
+      for (unsigned s = 0; s < swaps * 8; ++s) {
+        const unsigned a = kept[rng() % kept.size()], b = kept[rng() % kept.size()];
+        std::swap(frozen[a], frozen[b]);
+      }
+      return frozen;
+    }
+    if (kind < 9) {
+      std::shuffle(kept.begin(), kept.end(), rng);
+      std::fill(frozen.begin(), frozen.end(), 1);
+      for (unsigned i = 0; i < k; ++i) frozen[kept[i]] = 0;
+      return frozen;
+    }
+    // runs of frozen and information bits
+    std::fill(frozen.begin(), frozen.end(), 1);
+    const unsigned period = 1u << pick(1, std::min(n, 5u));
+    std::vector<unsigned> info;
+    for (unsigned i : kept)
+      if ((i & (period - 1)) != 0) info.push_back(i);
+    std::shuffle(info.begin(), info.end(), rng);
+    unsigned placed = 0;
+    for (unsigned i = 0; i < info.size() && placed < k; ++i, ++placed) frozen[info[i]] = 0;
+    for (unsigned i : kept)
+      if (placed < k && frozen[i]) {
+        frozen[i] = 0;
+        ++placed;
+      }
+    return frozen;
+  }
+
+  struct Code {
+    unsigned n = 5;
+    unsigned e = 32;
+    bool puncture = false;
+    bool ordered = false;
+    std::vector<uint8_t> frozen;
+  };
+
+  Code make_code(unsigned n = 0) {
+    Code code;
+    code.n = n ? n : pick_n();
+    const unsigned length = 1u << code.n;
+    const unsigned roll = pick(0, 99);
+    if (roll >= 60) {
+      code.puncture = roll >= 80;
+      code.e = pick(length / 2, length - 1);
+      if (!code.puncture && chance(60)) code.e |= 1;
+    } else {
+      code.e = length;
+    }
+    unsigned k = pick(1, code.e);
+    const unsigned special = pick(0, 19);
+    if (special == 0) k = 1;
+    if (special == 1) k = std::min(code.e, length - 1);
+    if (special == 2) k = code.e;
+    code.frozen = make_mask(code.n, k, code.e, code.puncture, &code.ordered);
+    return code;
+  }
+
+  // adaptive jobs need a CRC, so with_crc forces one where the weight allows
+  void fill_crc(Descriptor& d, unsigned weight, bool with_crc = false) {
+    const bool crc = weight > 1 && (with_crc || chance(70));
+    d.crc_len = crc ? uint8_t(pick(1, std::min(24u, weight - 1))) : 0;
+    d.crc_poly = pick_poly(d.crc_len);
+    d.crc_init = pick_init(d.crc_len);
+  }
+
+  // K off the mask weight, fields still valid
+  bool differing_k(Descriptor& d, unsigned weight) {
+    if (weight + 1 <= d.e && chance(50)) {
+      d.k = uint16_t(weight + 1);
+      return true;
+    }
+    if (weight >= 2 && weight - 1 > d.crc_len) {
+      d.k = uint16_t(weight - 1);
+      return true;
+    }
+    return false;
+  }
+
+  // llr bytes of one transmission of a codeword; noisy is the share of AWGN frames in percent
+  std::vector<uint8_t> transmission(const std::vector<uint8_t>& codeword, unsigned e, bool puncture, double rate,
+                                    unsigned noisy, bool* clean) {
+    const unsigned length = unsigned(codeword.size());
+    std::vector<int8_t> llrs(length);
+    *clean = false;
+    const unsigned kind = pick(0, 99);
+    if (kind < noisy) {
+      llrs = awgn(codeword, double(pick(0, 14)) / 2.0 - 1.0, rate, rng());
+    } else if (kind < noisy + (100 - noisy) / 3) {
+      for (unsigned i = 0; i < length; ++i) {
+        const bool negative = (codeword[i] != 0) != (rng() % 48 == 0);
+        llrs[i] = int8_t(negative ? (chance(50) ? -128 : -127) : 127);
+      }
+    } else {
+      llrs = noiseless(codeword, rng, int(pick(1, 127)));
+      *clean = true;
+    }
+    return transmitted(llrs, int(e), puncture);
+  }
+
+  // a frame of random bytes, or one transmission of a random payload
+  std::vector<uint8_t> frame(const Code& code, const Descriptor& d, unsigned weight, unsigned noisy, Job* job) {
+    if (chance(12)) {
+      std::vector<uint8_t> input(code.e);
+      for (auto& byte : input) byte = uint8_t(rng());
+      return input;
+    }
+    const unsigned crc_len = std::min<unsigned>(d.crc_len, weight - 1);
+    job->payload = random_bits(weight - crc_len, rng);
+    job->codeword = encode_codeword(attach_crc(job->payload, int(crc_len), d.crc_poly, d.crc_init), code.frozen);
+    const double rate = double(weight - crc_len) / code.e;
+    return transmission(job->codeword, code.e, code.puncture, rate, noisy, &job->noiseless);
+  }
+};
+
+inline AxiMemConfig traffic_memory(uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  AxiMemConfig config = AxiMemConfig::stress();
+  config.ar_ready_pct = 20 + unsigned(rng() % 81);
+  config.aw_ready_pct = 20 + unsigned(rng() % 81);
+  config.w_ready_pct = 15 + unsigned(rng() % 86);
+  config.r_valid_pct = 30 + unsigned(rng() % 71);
+  config.b_valid_pct = 30 + unsigned(rng() % 71);
+  config.rd_lat_max = 10 + unsigned(rng() % 90);
+  config.wr_lat_max = 10 + unsigned(rng() % 60);
+  return config;
+}
+
+}  // namespace pcp
+
+#endif
