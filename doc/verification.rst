@@ -402,11 +402,8 @@ backpressure on every channel, and reordering and interleaving across IDs.
    * - ``encode_galois``
      - encoder outputs of the block checked by ``gf2_reference.py check``
    * - ``random_traffic_1`` to ``random_traffic_3``
-     - 260 mixed decode and encode jobs each on fixed seeds, with invalid
-       descriptors, aborts by ring index, profile reuse with flushes, small
-       wrapping rings and a lagging completion consumer; every burst is
-       checked against its client's buffers and ``irq_o`` against the record
-       writes
+     - 260 jobs each of every kind on fixed seeds, with error responses,
+       aborts, STOP and resets, described under Random traffic below
    * - ``list_codes``
      - (1024, 512), (1024, 860) and (2048, 1723) at L = 2, 4 and 8 with CRC
        lengths 8, 16 and 24, AWGN frames near FER 10⁻² at L = 1 and
@@ -559,6 +556,93 @@ job OK. Every ABORTED adaptive record must report 0 and 0, 1 and 1, or 2 and
 Lmax, CRC_OK clear and CYCLES within 16 cycles of the attempts it reports, and
 an abort written 24 cycles or more after another must not find the job at an
 earlier point.
+
+Random traffic
+~~~~~~~~~~~~~~
+
+The random traffic tests (``dv/data/test_random.cpp``, with the code and
+frame generators in ``dv/data/random_stimulus.h``) send one stream of jobs
+of every kind through small rings that wrap, on fixed seeds. The memory
+draws its latencies and its read and write backpressure from the seed. The
+suite seed (``DATA_SEED``) moves every stream when it differs from 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - jobs
+     - content
+   * - decode
+     - L = 1 at any N, L = 2, 4 and 8 and adaptive jobs with Lmax = 8 at N
+       up to 4,096 with L·N within N_MAX, random K, E by shortening or
+       puncturing, CRC lengths 0 to 24 with random polynomials, reliability,
+       shuffled and periodic masks, profile IDs reused with flushes
+   * - frames
+     - noiseless, saturated with a few flipped signs, BPSK over AWGN at −1
+       to 6 dB Eb/N0, or random bytes, so that CRC failures and adaptive
+       retries occur
+   * - combining
+     - four buffers, each bound to one code and payload, taking up to three
+       queued retransmissions at a time at any L; software starts a buffer
+       afresh with zeros, an earlier reception or random bytes
+   * - encode
+     - random N, K, E, CRC and masks, and bursts of long frames
+   * - buffers
+     - scatter lists on the input, result and combining buffers, junk in the
+       reserved and unused descriptor fields, buffers that straddle 4 KB
+   * - failures
+     - descriptors that fail validation, K off the mask, SLVERR or DECERR on a
+       few bytes of one mask, input, result, combining buffer or scatter
+       list, a failed descriptor read, and aborts by ring index at random
+       cycles
+   * - control
+     - a completion consumer that lags until the ring is full, STOP until
+       IDLE then resume, STOP until IDLE then a reset of the block alone,
+       and a reset of the block and the memory together in mid-traffic
+
+Every record, every output byte and the guard bytes around it are compared
+with the model. A combining job whose buffer has an earlier job in flight is
+predicted when that job's record is read, because the record's COMB_WRITTEN
+and COMB_UNDEFINED flags tell what the buffer then holds. The buffer is
+compared byte for byte whenever no job on it is in flight. A buffer marked
+undefined, or one that a job lost to a reset may have written, is written
+again by software before its next job. The jobs without a record at a
+reset are dropped, and every other job must complete exactly once.
+
+The invariants below are asserted on every frame.
+
+* A noiseless frame without puncturing or combining returns the bits sent,
+  with CRC_OK set when it has a CRC. On a mask that is not domination
+  contiguous a list may select another path that passes the CRC, so such a
+  frame is exempt when its information bits do not carry the CRC.
+* An ``OUT_CODEWORD`` result re-encodes to zero frozen bits, and on a
+  reliability mask without rate matching its information bits re-encode to
+  the same codeword.
+* No job but one whose result or sums write failed writes its result
+  without OK, no decode job whose K differs from the mask reads its LLRs,
+  and every burst lies in a buffer of its client.
+* The list manager's assertions are compiled in (``--assert``), and any
+  assertion in the design fails the test.
+* ``irq_o`` follows every record write response and every W1C.
+* At IDLE after STOP every fetched job has its record, and the consumer
+  indices stay still while STOP holds. A halted ring stops on its failed
+  entry, raises its cause and resumes there once the enable bit is cleared
+  and set again.
+
+Where the specification allows two outcomes, both are accepted and counted.
+An abort that may meet the end of the descriptor read, or that comes after
+the job's inputs have arrived, accepts ABORTED or the job's own status, and
+a combining job then holds its old contents or the new sums to match. An
+abort before every input beat has arrived must end the job ABORTED with
+LIST_USED and ATTEMPTS of 0. An aborted job reports 0 and 0, 1 and 1
+(L = 1 and adaptive), L and 1 (list) or Lmax and 2 (adaptive). A failed
+result or scatter-list write after the decode reports the attempts the model
+gives, a failed write of the sums any prefix of them, and a failed read none.
+Jobs with an injected error are never aborted.
+
+``make random-long`` runs the three tests on 16 further suite seeds
+(``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.
+It is not part of make test.
 
 Cover points
 ~~~~~~~~~~~~

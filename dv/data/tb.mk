@@ -75,3 +75,20 @@ perf: $(DATA_BUILD)/vl/Vpcp_top
 	PCP_DATA_BUILD=$(DATA_BUILD) $< --perf +seed=$(DATA_SEED)
 
 TESTS += test-data
+
+# outside make test: the three random traffic tests on more suite seeds, one log per seed
+RANDOM_LONG_SEEDS ?= 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17
+RANDOM_LONG_DIR   := $(DATA_BUILD)/random-long
+
+.PHONY: random-long
+random-long: $(DATA_BUILD)/vl/Vpcp_top
+	@rm -rf $(RANDOM_LONG_DIR); mkdir -p $(RANDOM_LONG_DIR); \
+	printf '%s\n' $(RANDOM_LONG_SEEDS) | xargs -P $(JOBS) -I{} sh -c 'PCP_DATA_BUILD=$(DATA_BUILD) $< +seed={} \
+	  random_traffic_1 random_traffic_2 random_traffic_3 > $(RANDOM_LONG_DIR)/seed{}.log 2>&1 || true'; \
+	for seed in $(RANDOM_LONG_SEEDS); do \
+	  echo "seed $$seed"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(RANDOM_LONG_DIR)/seed$$seed.log || true; \
+	done; \
+	awk '/^data: [0-9]+ passed, [0-9]+ failed$$/ { p += $$2; f += $$4; n++ } \
+	  END { if (n != $(words $(RANDOM_LONG_SEEDS))) f += 1; \
+	    printf "random-long: %d passed, %d failed over %d seeds\n", p, f, $(words $(RANDOM_LONG_SEEDS)); exit f > 0 }' \
+	  $(RANDOM_LONG_SEEDS:%=$(RANDOM_LONG_DIR)/seed%.log)

@@ -51,6 +51,7 @@ class Traffic : public Stimulus {
   bool any_b0 = false;
   bool clearing = false;
   bool resetting = false;
+  bool masked = false;
   bool irq_failed = false;
   uint32_t irq_enable = 0xF;
 
@@ -75,7 +76,7 @@ class Traffic : public Stimulus {
         read_done.resize(log.size(), 0);
         if (next < log.size()) read_done[next++] = now + 1;
       }
-      if (irq_failed || clearing || !(irq_enable & PCP_IRQ_CPL) || now < kIrqSlack) return;
+      if (irq_failed || clearing || masked || !(irq_enable & PCP_IRQ_CPL) || now < kIrqSlack) return;
       const bool set_after_clear = any_b0 && last_b0 > last_clear;
       if (set_after_clear && now >= last_b0 + kIrqSlack && !top->irq_o) {
         fail("cycle %llu: irq_o low %llu cycles after a record write response", (unsigned long long)now,
@@ -405,7 +406,9 @@ class Traffic : public Stimulus {
   // a retransmission added to a combining buffer; a job with an injected error waits until the
   // buffer has no job in flight, and no job follows it until its record is in
   void comb_job_random(Fault fault = Fault::none) {
-    const unsigned index = pick(0, kCombBuffers - 1);
+    unsigned index = pick(0, kCombBuffers - 1);
+    for (unsigned other = 0; other < kCombBuffers && fault == Fault::comb_list; ++other)
+      if (buffers[other].sg && buffers[other].in_flight == 0) index = other;
     CombBuffer& buffer = buffers[index];
     const bool fresh = !buffer.coded || !buffer.defined || chance(12);
     if (buffer.faulted || buffer.in_flight >= 3 || ((fault != Fault::none || fresh) && buffer.in_flight > 0)) {
@@ -774,6 +777,7 @@ class Traffic : public Stimulus {
   }
 
   void tally(const Job& job, const Completion& c) {
+    if (c.status == ST_UNSUPPORTED && !job.fields_bad) ++counts.unsupported;
     if (job.abort_either) ++(c.status == ST_ABORTED ? counts.either_aborted : counts.either_own);
     if (!job.decode || c.status != ST_OK) return;
     if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
@@ -959,7 +963,7 @@ class Traffic : public Stimulus {
     if (target && (target->done || target->lost)) target = nullptr;
 
     // a job with an injected error is left alone, so that its status is the error's
-    if (target && target->fault != Fault::none) return;
+    if (target && (target->fault != Fault::none || target->ring_fault)) return;
 
     const uint16_t cons = uint16_t(env.rd_ring(ring, PCP_RING_CONS));
     env.wr(decode ? PCP_DEC_ABORT : PCP_ENC_ABORT, index);
@@ -1067,6 +1071,47 @@ class Traffic : public Stimulus {
     }
   }
 
+  // A descriptor read that fails halts its ring on that entry with its error cause raised. Software
+  // lifts the error, clears the cause, and clears and sets the enable bit, so the fetch resumes
+  // there and the job runs with its own record.
+  void ring_fault() {
+    const bool decode = chance(60);
+    lag_until = 0;
+    quiet = true;
+    if (decode)
+      decode_job_random(false);
+    else
+      encode_job_random(0, false);
+    quiet = false;
+    Job& job = jobs[order.back()];
+    job.ring_fault = true;
+    const uint64_t at = job.entry + pick(0, 63);
+    const int handle = env.mem.add_error(at, 1, chance(50) ? RESP_SLVERR : RESP_DECERR, true, false);
+    const uint32_t halt = decode ? PCP_STATUS_DEC_HALT : PCP_STATUS_ENC_HALT;
+    const uint32_t cause = decode ? PCP_IRQ_DEC_RING_ERR : PCP_IRQ_ENC_RING_ERR;
+    const uint32_t enable = decode ? PCP_CTRL_DEC_EN : PCP_CTRL_ENC_EN;
+    const Ring& ring = decode ? env.dec : env.enc;
+    masked = true;
+    ring_both();
+    const uint64_t end = env.tb.cycle() + 4000000;
+    while (!(env.rd(PCP_STATUS) & halt)) {
+      if (env.tb.cycle() > end) fatal("%s ring not halted on a failed read of index %u", decode ? "decode" : "encode", job.index);
+      service(pick(4, 40));
+    }
+    PCP_CHECK_EQ(env.rd_ring(ring, PCP_RING_CONS), job.index, "CONS of a ring halted on a failed descriptor read");
+    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & cause, cause, "ring error cause of a halted ring");
+    service(pick(50, 800));
+    PCP_CHECK_EQ(env.rd_ring(ring, PCP_RING_CONS), job.index, "CONS while its ring stays halted");
+    env.mem.remove_error(handle);
+    env.wr(PCP_CTRL, ctrl & ~enable);
+    PCP_CHECK_EQ(env.rd(PCP_STATUS) & halt, 0, "HALT after the ring's enable bit was cleared");
+    env.wr(PCP_IRQ_STATUS, cause);
+    env.wr(PCP_CTRL, ctrl);
+    env.tb.step(kIrqSlack);
+    masked = false;
+    ++counts.ring_faults;
+  }
+
   // STOP ends the fetch; at IDLE every fetched job has its record, and nothing more is fetched
   void stop_until_idle() {
     ring_both();
@@ -1134,10 +1179,38 @@ class Traffic : public Stimulus {
     env.wr(PCP_IRQ_ENABLE, irq_enable);
     ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
     env.start(pick(1, 4), pick(1, 4), pick(1, 4), ctrl);
+    note("cycle %llu: restart with %u decode entries at %llx, %u encode entries at %llx, %u records",
+         (unsigned long long)env.tb.cycle(), env.dec.size(), (unsigned long long)env.dec.base, env.enc.size(),
+         (unsigned long long)env.enc.base, env.cpl.size());
   }
 
+  // A few jobs rung together. While STOP holds only encode jobs are queued, as far as the ring has
+  // room, because a decode job can wait for a profile flush that needs earlier jobs to complete.
+  void queue_some(bool stopped) {
+    for (unsigned count = pick(1, 4); count > 0; --count) {
+      const unsigned roll = stopped ? 2 : pick(0, 2);
+      if (stopped && uint16_t(env.enc.prod - env.rd_ring(env.enc, PCP_RING_CONS)) >= env.enc.size()) break;
+      if (roll == 0)
+        decode_job_random();
+      else if (roll == 1)
+        comb_job_random();
+      else
+        encode_job_random();
+    }
+    ring_both();
+  }
+
+  // jobs rung while STOP holds are not fetched, and a reset of the block alone drops them
   void reset_block_alone() {
     stop_until_idle();
+    const uint16_t dec_cons = uint16_t(env.rd_ring(env.dec, PCP_RING_CONS));
+    const uint16_t enc_cons = uint16_t(env.rd_ring(env.enc, PCP_RING_CONS));
+    queue_some(true);
+    env.tb.step(pick(50, 500));
+    PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), dec_cons, "DEC_CONS of jobs rung while STOP holds");
+    PCP_CHECK_EQ(env.rd_ring(env.enc, PCP_RING_CONS), enc_cons, "ENC_CONS of jobs rung while STOP holds");
+    PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_IDLE, PCP_STATUS_IDLE, "STATUS.IDLE with jobs rung while STOP holds");
+    note("cycle %llu: reset of the block alone", (unsigned long long)env.tb.cycle());
     resetting = true;
     irq_enable = 0;
     env.tb.reset_block(pick(1, 8));
@@ -1148,8 +1221,9 @@ class Traffic : public Stimulus {
 
   // block and memory together, with jobs and bursts in flight
   void reset_everything() {
-    ring_both();
-    service(pick(1, 3000));
+    queue_some(false);
+    service(pick(1, 1500));
+    note("cycle %llu: reset of block and memory", (unsigned long long)env.tb.cycle());
     resetting = true;
     irq_enable = 0;
     env.tb.reset_all(pick(1, 8));
@@ -1174,9 +1248,19 @@ class Traffic : public Stimulus {
       if (!job.fields_bad)
         for (auto& piece : job.output) regions[outputs].push_back({piece.first, piece.first + piece.second});
     }
-    for (auto& kind : regions) std::sort(kind.begin(), kind.end());
+    // rings placed again after a reset may overlap the earlier ones, so each kind's regions are merged
+    for (auto& kind : regions) {
+      std::sort(kind.begin(), kind.end());
+      std::vector<std::pair<uint64_t, uint64_t>> merged;
+      for (auto& region : kind)
+        if (!merged.empty() && region.first <= merged.back().second)
+          merged.back().second = std::max(merged.back().second, region.second);
+        else
+          merged.push_back(region);
+      kind = merged;
+    }
 
-    // buffers do not overlap, so only the last region that starts below the beat's end can hold it
+    // merged regions do not overlap, so only the last region that starts below the beat's end can hold it
     auto inside = [&](unsigned kind, uint64_t lo, uint64_t hi) {
       const auto& list = regions[kind];
       auto it = std::upper_bound(list.begin(), list.end(), std::make_pair(hi, uint64_t(0)));
@@ -1248,6 +1332,7 @@ class Traffic : public Stimulus {
         reset_block_alone();
         note_rings();
       }
+      if (n == variant.jobs * 3 / 5) ring_fault();
       if (n == variant.jobs * 3 / 4) {
         reset_everything();
         note_rings();
@@ -1258,8 +1343,10 @@ class Traffic : public Stimulus {
         encode_burst();
       else if (roll < 9)
         bad_job_random();
-      else if (roll < 16)
+      else if (roll < 15)
         fault_job_random();
+      else if (roll < 16)
+        ring_fault();
       else if (roll < 30)
         comb_job_random();
       else if (roll < 62)
@@ -1313,6 +1400,7 @@ class Traffic : public Stimulus {
     check(counts.cpl_full > 0, "the completion ring never filled");
     check(counts.noiseless_exact > 0 && counts.reencoded > 0, "no noiseless frame or codeword output was checked");
     check(counts.stops > 0 && counts.block_resets > 0 && counts.full_resets > 0, "a stop or reset did not run");
+    check(counts.ring_faults > 0, "no descriptor read failed");
     unsigned faults = 0;
     for (unsigned count : counts.faults) faults += count;
     check(faults > 0, "no error response was injected");
@@ -1340,10 +1428,10 @@ class Traffic : public Stimulus {
                 counts.noiseless_exact, counts.reencoded);
     std::printf("  %u aborts (%u must abort, %u either: %u ABORTED and %u own status, %u after write-back began, %u of"
                 " failed jobs, %u no effect, %u ABORTED), %u stops, %u block resets, %u full resets, %u jobs lost to"
-                " resets, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
+                " resets, %u failed descriptor reads, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
                 counts.aborts, counts.abort_strict, counts.abort_either, counts.either_aborted, counts.either_own,
                 counts.abort_late, counts.abort_failed, counts.abort_no_effect, counts.aborted_seen, counts.stops,
-                counts.block_resets, counts.full_resets, counts.lost, counts.flushes, counts.mask_changes, counts.lags,
+                counts.block_resets, counts.full_resets, counts.lost, counts.ring_faults, counts.flushes, counts.mask_changes, counts.lags,
                 counts.cpl_full, (unsigned long long)env.tb.cycle());
   }
 };
@@ -1358,6 +1446,6 @@ void random_traffic(const Variant& variant) {
 
 }  // namespace
 
-PCP_TEST(random_traffic_1) { random_traffic({0x5EED0001, 260}); }
-PCP_TEST(random_traffic_2) { random_traffic({0x5EED0002, 260}); }
-PCP_TEST(random_traffic_3) { random_traffic({0x5EED0003, 260}); }
+PCP_TEST(random_traffic_1) { random_traffic({0x5EED0001, 360}); }
+PCP_TEST(random_traffic_2) { random_traffic({0x5EED0002, 360}); }
+PCP_TEST(random_traffic_3) { random_traffic({0x5EED0003, 360}); }
