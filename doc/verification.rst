@@ -402,7 +402,7 @@ backpressure on every channel, and reordering and interleaving across IDs.
    * - ``encode_galois``
      - encoder outputs of the block checked by ``gf2_reference.py check``
    * - ``random_traffic_1`` to ``random_traffic_3``
-     - 260 jobs each of every kind on fixed seeds, with error responses,
+     - 360 jobs each of every kind on fixed seeds, with error responses,
        aborts, STOP and resets, described under Random traffic below
    * - ``list_codes``
      - (1024, 512), (1024, 860) and (2048, 1723) at L = 2, 4 and 8 with CRC
@@ -593,8 +593,8 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
    * - failures
      - descriptors that fail validation, K off the mask, SLVERR or DECERR on a
        few bytes of one mask, input, result, combining buffer or scatter
-       list, a failed descriptor read, and aborts by ring index at random
-       cycles
+       list, a failed descriptor read, failed record writes, and aborts by
+       ring index at random cycles
    * - control
      - a completion consumer that lags until the ring is full, STOP until
        IDLE then resume, STOP until IDLE then a reset of the block alone,
@@ -618,16 +618,19 @@ The invariants below are asserted on every frame.
 * An ``OUT_CODEWORD`` result re-encodes to zero frozen bits, and on a
   reliability mask without rate matching its information bits re-encode to
   the same codeword.
-* No job but one whose result or sums write failed writes its result
-  without OK, no decode job whose K differs from the mask reads its LLRs,
+* No job writes its result without OK, unless an injected error hit its
+  result, result list or sums, no decode job whose K differs from the mask reads its LLRs,
   and every burst lies in a buffer of its client.
 * The list manager's assertions are compiled in (``--assert``), and any
   assertion in the design fails the test.
 * ``irq_o`` follows every record write response and every W1C.
 * At IDLE after STOP every fetched job has its record, and the consumer
-  indices stay still while STOP holds. A halted ring stops on its failed
-  entry, raises its cause and resumes there once the enable bit is cleared
-  and set again.
+  indices stay still while STOP holds, also with jobs rung after STOP. A
+  halted descriptor ring stops on its failed entry, raises its cause and
+  resumes there once the enable bit is cleared and set again. A halted
+  completion ring keeps CPL_PROD on the failed record and, after CPL_EN is
+  cleared and set, writes it and those behind it again, so that every job
+  still has exactly one record.
 
 Where the specification allows two outcomes, both are accepted and counted.
 An abort that may meet the end of the descriptor read, or that comes after

@@ -114,7 +114,7 @@ struct Counts {
   unsigned comb = 0, comb_deferred = 0, comb_written = 0, comb_undefined = 0, comb_untouched = 0, comb_inits = 0,
            comb_longest = 0;
   unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
-  unsigned stops = 0, block_resets = 0, full_resets = 0, lost = 0, ring_faults = 0;
+  unsigned stops = 0, block_resets = 0, full_resets = 0, lost = 0, ring_faults = 0, record_faults = 0;
 };
 
 // random codes, masks and frames of the traffic

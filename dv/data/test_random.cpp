@@ -371,7 +371,6 @@ class Traffic : public Stimulus {
       buffer.pieces.clear();
       buffer.lists.clear();
       buffer.expected.assign(size_t(1) << buffer.n, 0);
-      Pieces lists;
       env.straddle = chance(15);
       buffer.address = env.place(buffer.expected, buffer.expected.size(), buffer.sg, pick(2, 6), &buffer.pieces);
       env.straddle = false;
@@ -601,7 +600,7 @@ class Traffic : public Stimulus {
     Job job;
     job.fields_bad = true;
     job.output.push_back({d.out_addr, 16});
-    ++(status == ST_INVALID ? counts.invalid : counts.unsupported);
+    counts.invalid += status == ST_INVALID ? 1 : 0;
     submit(decode, d, e, job);
   }
 
@@ -777,7 +776,7 @@ class Traffic : public Stimulus {
   }
 
   void tally(const Job& job, const Completion& c) {
-    if (c.status == ST_UNSUPPORTED && !job.fields_bad) ++counts.unsupported;
+    if (c.status == ST_UNSUPPORTED) ++counts.unsupported;
     if (job.abort_either) ++(c.status == ST_ABORTED ? counts.either_aborted : counts.either_own);
     if (!job.decode || c.status != ST_OK) return;
     if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
@@ -1112,6 +1111,42 @@ class Traffic : public Stimulus {
     ++counts.ring_faults;
   }
 
+  // A record write that fails halts the completion ring with CPL_PROD on the failed record.
+  // Software reads the records before it, lifts the error and clears and sets CPL_EN, so the
+  // failed record and those behind it are written again at the same indices.
+  void record_fault() {
+    lag_until = 0;
+    queue_some(false);
+    masked = true;
+    const uint64_t lo = env.cpl.base;
+    const int handle = env.mem.add_error(lo, uint64_t(env.cpl.size()) * kCplBytes,
+                                         chance(50) ? RESP_SLVERR : RESP_DECERR, false, true);
+    const uint64_t end = env.tb.cycle() + 4000000;
+    while (!(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT)) {
+      if (env.tb.cycle() > end) fatal("completion ring not halted on a failed record write");
+      service(pick(4, 40));
+    }
+    while (env.mem.wr_outstanding(kRecordWrite) > 0) {
+      if (env.tb.cycle() > end) fatal("record writes outstanding after the completion ring halted");
+      env.tb.step(4);
+    }
+    const uint16_t prod = uint16_t(env.rd_ring(env.cpl, PCP_RING_PROD));
+    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & PCP_IRQ_CPL_RING_ERR, PCP_IRQ_CPL_RING_ERR,
+                 "CPL_RING_ERR of a failed record write");
+    consume(0xFFFF);
+    service(pick(50, 800));
+    PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), prod, "CPL_PROD while the completion ring stays halted");
+    env.mem.remove_error(handle);
+    env.wr(PCP_CTRL, ctrl & ~uint32_t(PCP_CTRL_CPL_EN));
+    PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT, 0, "CPL_HALT after CPL_EN was cleared");
+    env.wr(PCP_IRQ_STATUS, PCP_IRQ_CPL_RING_ERR);
+    clear_cpl_cause();
+    env.wr(PCP_CTRL, ctrl);
+    env.tb.step(kIrqSlack);
+    masked = false;
+    ++counts.record_faults;
+  }
+
   // STOP ends the fetch; at IDLE every fetched job has its record, and nothing more is fetched
   void stop_until_idle() {
     ring_both();
@@ -1333,6 +1368,7 @@ class Traffic : public Stimulus {
         note_rings();
       }
       if (n == variant.jobs * 3 / 5) ring_fault();
+      if (n == variant.jobs * 7 / 10 || (n > 0 && chance(1))) record_fault();
       if (n == variant.jobs * 3 / 4) {
         reset_everything();
         note_rings();
@@ -1401,6 +1437,7 @@ class Traffic : public Stimulus {
     check(counts.noiseless_exact > 0 && counts.reencoded > 0, "no noiseless frame or codeword output was checked");
     check(counts.stops > 0 && counts.block_resets > 0 && counts.full_resets > 0, "a stop or reset did not run");
     check(counts.ring_faults > 0, "no descriptor read failed");
+    check(counts.record_faults > 0, "no record write failed");
     unsigned faults = 0;
     for (unsigned count : counts.faults) faults += count;
     check(faults > 0, "no error response was injected");
@@ -1428,10 +1465,10 @@ class Traffic : public Stimulus {
                 counts.noiseless_exact, counts.reencoded);
     std::printf("  %u aborts (%u must abort, %u either: %u ABORTED and %u own status, %u after write-back began, %u of"
                 " failed jobs, %u no effect, %u ABORTED), %u stops, %u block resets, %u full resets, %u jobs lost to"
-                " resets, %u failed descriptor reads, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
+                " resets, %u failed descriptor reads, %u failed record writes, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
                 counts.aborts, counts.abort_strict, counts.abort_either, counts.either_aborted, counts.either_own,
                 counts.abort_late, counts.abort_failed, counts.abort_no_effect, counts.aborted_seen, counts.stops,
-                counts.block_resets, counts.full_resets, counts.lost, counts.ring_faults, counts.flushes, counts.mask_changes, counts.lags,
+                counts.block_resets, counts.full_resets, counts.lost, counts.ring_faults, counts.record_faults, counts.flushes, counts.mask_changes, counts.lags,
                 counts.cpl_full, (unsigned long long)env.tb.cycle());
   }
 };
