@@ -95,7 +95,6 @@ struct CombBuffer {
   unsigned in_flight = 0;
   unsigned faulted = 0;
   unsigned chain = 0;
-  size_t resolved_log = 0;
   bool systematic = false;
   uint16_t profile = 0;
   Descriptor desc;

@@ -223,9 +223,9 @@ class Traffic : public Stimulus {
       check(model.codeword == job.codeword, "decode tag %08x: the model does not decode its noiseless frame (N %u K %u E %u C %u L %u flags %x)", job.desc.tag, 1u << job.desc.n_log2, job.desc.k, job.desc.e, job.desc.crc_len, job.desc.list_size, job.desc.flags);
   }
 
-  // A noiseless frame decodes exactly without puncturing or stored sums. With a CRC, the path sent
-  // is chosen only when its information bits pass, which a mask that is not domination contiguous
-  // can prevent, so a list may then select another path.
+  // noiseless frames without puncturing or stored sums decode exactly; with a CRC only when the
+  // information bits sent pass it, since on a mask that is not domination contiguous a list may
+  // select another path that passes
   bool exact_expected(const Job& job) {
     const Descriptor& d = job.desc;
     if (!job.noiseless || (d.flags & PCP_FLAG_PUNCTURE) || job.comb >= 0) return false;
@@ -245,6 +245,7 @@ class Traffic : public Stimulus {
     job.mask_bytes = mask;
     job.input_bytes = input;
     job.frozen = unpack_bits(mask, size_t(1) << d.n_log2);
+    job.tag = d.tag;
     job.desc = d;
     job.deferred = buffer && buffer->in_flight > 0;
 
@@ -480,6 +481,7 @@ class Traffic : public Stimulus {
     if (payload_bits % 8) payload.back() |= uint8_t(rng() << (payload_bits % 8));
     const EncodeJob model = encode_job(d, 0, mask, payload, build_accepted());
     Pieces input_list, output_list;
+    job.tag = d.tag;
     job.mask = place(mask, mask.size(), false, &d.mask_addr, &job.lists);
     job.input = place(payload, payload.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists, &input_list);
     job.output = place({}, (d.e + 7) / 8, d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists, &output_list);
@@ -722,9 +724,8 @@ class Traffic : public Stimulus {
     CombBuffer& buffer = buffers[job.comb];
     --buffer.in_flight;
     buffer.faulted -= job.fault != Fault::none ? 1 : 0;
-    buffer.resolved_log = env.mem.log().size();
-    // Flags that differ from a certain expectation are reported by check_record, and the buffer is
-    // then followed by the expectation, so that one wrong record does not fail every later job on it.
+    // flags that differ from a certain expectation are already reported by check_record; the buffer
+    // follows the expectation then, so one wrong record does not fail every later job on it
     uint8_t flags = c.flags;
     if (!job.abort_either && (flags & 6) != (job.expected_flags & 6)) flags = job.expected_flags;
     const bool written = (flags & PCP_CPL_FLAG_COMB_WRITTEN) || (c.status == ST_OK && !job.comb_after.empty());
@@ -941,18 +942,6 @@ class Traffic : public Stimulus {
     abort_index(decode, index);
   }
 
-  // a combining job reads its buffer after the earlier job on it has written it back, so its own
-  // reads and write-back are the buffer's bursts after that job's record; with an earlier job
-  // still unresolved the two cannot be told apart
-  size_t comb_from(const Job& job, bool* unresolved) {
-    *unresolved = false;
-    for (uint32_t tag : order) {
-      const Job& other = jobs[tag];
-      if (tag < job.tag && other.comb == job.comb && !other.done && !other.lost) *unresolved = true;
-    }
-    return std::max(job.put_log, buffers[job.comb].resolved_log);
-  }
-
   // abort outcome
   void abort_index(bool decode, uint16_t index) {
     Ring& ring = decode ? env.dec : env.enc;
@@ -987,14 +976,15 @@ class Traffic : public Stimulus {
                                           overlaps(lo, lo + 16ull * log[i].beats, target->output));
     }
 
-    // the write-back of the sums begins after the last beat of both reads
+    // The write-back of the sums begins after the last beat of both reads. A combining job queued
+    // behind another job on its buffer shares its bursts' addresses with that job, so it accepts
+    // either outcome; for any other the buffer's bursts after its descriptor was written are its own.
     const bool combining = target->comb >= 0 && !target->fields_bad;
-    bool unresolved = false;
-    size_t from = target->put_log;
+    const bool unresolved = combining && target->deferred;
+    const size_t from = target->put_log;
     bool sums_started = false;
     if (combining) {
       const Pieces& pieces = buffers[target->comb].pieces;
-      from = comb_from(*target, &unresolved);
       for (size_t i = from; i < log.size() && log[i].cycle <= edge; ++i) {
         const uint64_t lo = log[i].addr & ~uint64_t(15);
         sums_started = sums_started ||
@@ -1018,9 +1008,10 @@ class Traffic : public Stimulus {
       if (combining) inputs_read = inputs_read && delivered(from, buffers[target->comb].pieces, kCombRead, edge + 2);
       effect = inputs_read ? either : strict;
     }
-    note("abort %s index %u at cycle %llu: cons %u, fetched %d, output started %d, sums started %d, effect %d",
-         decode ? "decode" : "encode", index, (unsigned long long)edge, cons, int(fetched), int(output_started),
-         int(sums_started), int(effect));
+    note("abort %s index %u tag %08x at cycle %llu: cons %u, fetched %d, output started %d, combining %d%s, sums"
+         " started %d, effect %d", decode ? "decode" : "encode", index, target->tag, (unsigned long long)edge, cons,
+         int(fetched), int(output_started), int(combining), unresolved ? " behind another" : "", int(sums_started),
+         int(effect));
     if (effect == none) {
       if (output_started || sums_started)
         ++counts.abort_late;
@@ -1070,9 +1061,7 @@ class Traffic : public Stimulus {
     }
   }
 
-  // A descriptor read that fails halts its ring on that entry with its error cause raised. Software
-  // lifts the error, clears the cause, and clears and sets the enable bit, so the fetch resumes
-  // there and the job runs with its own record.
+  // failed descriptor read, then recovery by clearing and setting the enable bit
   void ring_fault() {
     const bool decode = chance(60);
     lag_until = 0;
@@ -1111,9 +1100,7 @@ class Traffic : public Stimulus {
     ++counts.ring_faults;
   }
 
-  // A record write that fails halts the completion ring with CPL_PROD on the failed record.
-  // Software reads the records before it, lifts the error and clears and sets CPL_EN, so the
-  // failed record and those behind it are written again at the same indices.
+  // failed record writes, then recovery by clearing and setting CPL_EN
   void record_fault() {
     lag_until = 0;
     queue_some(false);
@@ -1219,8 +1206,8 @@ class Traffic : public Stimulus {
          (unsigned long long)env.enc.base, env.cpl.size());
   }
 
-  // A few jobs rung together. While STOP holds only encode jobs are queued, as far as the ring has
-  // room, because a decode job can wait for a profile flush that needs earlier jobs to complete.
+  // a few jobs rung together; while STOP holds only encode jobs are queued, and only as far as the
+  // ring has room, because a decode job may wait for a flush that needs earlier jobs to complete
   void queue_some(bool stopped) {
     for (unsigned count = pick(1, 4); count > 0; --count) {
       const unsigned roll = stopped ? 2 : pick(0, 2);
