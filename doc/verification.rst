@@ -641,7 +641,9 @@ LIST_USED and ATTEMPTS of 0. An aborted job reports 0 and 0, 1 and 1
 (L = 1 and adaptive), L and 1 (list) or Lmax and 2 (adaptive). A failed
 result or scatter-list write after the decode reports the attempts the model
 gives, a failed write of the sums any prefix of them, and a failed read none.
-Jobs with an injected error are never aborted.
+A combining job queued behind another job on its buffer accepts either
+outcome of any abort, because its bursts cannot be told from that job's by
+address. Jobs with an injected error are never aborted.
 
 ``make random-long`` runs the three tests on 16 further suite seeds
 (``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.

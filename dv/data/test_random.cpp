@@ -656,6 +656,8 @@ class Traffic : public Stimulus {
     job.expected_flags = e->record.flags;
     if (job.pairs.empty()) return;
     const Pair seen{c.list_used, c.attempts};
+    e->record.list_used = job.pairs[0].first;
+    e->record.attempts = job.pairs[0].second;
     for (const Pair& pair : job.pairs)
       if (pair == seen) {
         e->record.list_used = seen.first;
