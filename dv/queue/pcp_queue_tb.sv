@@ -113,6 +113,7 @@ module pcp_queue_tb;
   irq_cause_t    irq_enable;
   irq_cause_t    irq_status;
   irq_coalesce_t irq_coalesce;
+  logic          cpl_full;
   logic          irq;
 
   logic                 dec_job_valid;
@@ -200,6 +201,7 @@ module pcp_queue_tb;
     .dec_abort_req_i      (dec_abort_req),
     .enc_abort_req_i      (enc_abort_req),
     .irq_set_o            (irq_set),
+    .cpl_full_o           (cpl_full),
     .dec_job_valid_o      (dec_job_valid),
     .dec_job_ready_i      (dec_job_ready),
     .dec_job_o            (dec_job),
@@ -214,7 +216,8 @@ module pcp_queue_tb;
     .comb_start_ready_o   (),
     .comb_start_id_i      ('0),
     .comb_pending_i       (2'b00),
-    .comb_error_i         (2'b00),
+    .comb_written_i       (2'b00),
+    .comb_status_i        ({ST_OK, ST_OK}),
     .enc_job_valid_o      (enc_job_valid),
     .enc_job_ready_i      (enc_job_ready),
     .enc_job_o            (enc_job),
@@ -250,6 +253,7 @@ module pcp_queue_tb;
     .clear_i    (irq_clear),
     .enable_i   (irq_enable),
     .coalesce_i (irq_coalesce),
+    .cpl_full_i (cpl_full),
     .status_o   (irq_status),
     .irq_o      (irq)
   );
@@ -464,6 +468,9 @@ module pcp_queue_tb;
   int rd_error_beat [addr_t];
   bit rd_after_burst_error;
   int rd_retries_ok;
+  int rd_error_drop;
+  bit rd_error_once;
+  int rd_delivered [2];
 
   // a request carries one to four whole descriptors of one ring and stops at the ring's end
   function automatic void check_fetch(input dma_req_t req);
@@ -491,6 +498,7 @@ module pcp_queue_tb;
     bit       error_seen;
     int       error_beat;
     int       gap;
+    int       ring;
     rd_req_ready  = 1'b0;
     rd_beat_valid = 1'b0;
     rd_beat       = '0;
@@ -510,15 +518,22 @@ module pcp_queue_tb;
       if (req.len > 32'(DESC_BYTES)) rd_multi_desc++;
       if (req.len == 32'(4 * DESC_BYTES)) rd_four_desc++;
       check_fetch(req);
-      // the dma may drop up to two good beats still buffered ahead of a failed one
+      ring = (req.addr >= ring_base[DEC] &&
+              req.addr - ring_base[DEC] < addr_t'(DESC_BYTES << ring_log2[DEC])) ? DEC : ENC;
+      // the dma may drop up to two good beats still buffered ahead of a failed one, or as many
+      // as a scenario asks for
       error_beat = -1;
       for (int b = 0; b < int'(req.len) / 16 && error_beat < 0; b++) begin
         beat_addr = req.addr + addr_t'(16 * b);
         desc_addr = {beat_addr[63:6], 6'b0};
         if (rd_error_at.exists(desc_addr) &&
             (!rd_error_beat.exists(desc_addr) || rd_error_beat[desc_addr] == int'(beat_addr[5:4]))) begin
-          error_beat = b - urange(0, 2);
+          error_beat = b - ((rd_error_drop >= 0) ? rd_error_drop : urange(0, 2));
           if (error_beat < 0) error_beat = 0;
+          if (rd_error_once) begin
+            rd_error_at.delete(desc_addr);
+            rd_error_beat.delete(desc_addr);
+          end
         end
       end
       error_seen = 0;
@@ -545,6 +560,7 @@ module pcp_queue_tb;
                        status: ST_OK};
         end
         do @(posedge clk); while (!(rd_beat_valid && rd_beat_ready));
+        if (!error_seen && beat_addr[5:4] == 2'd3) rd_delivered[ring]++;
       end
       rd_beat_valid <= 1'b0;
       desc_busy = 0;
@@ -577,6 +593,7 @@ module pcp_queue_tb;
   logic [JOB_SLOTS-1:0] abort_barred [2];
   bit         cpl_busy;
   bit         cpl_hold_response;
+  int         cpl_release_left;
   int         wr_delay_max;
   int         wr_latency;
   int         cpl_fail_at;
@@ -596,6 +613,7 @@ module pcp_queue_tb;
   int         cpl_drop_left;
   int         cpl_stale_left;
   int         cpl_rewind_to;
+  addr_t      cpl_addr_log [$];
 
   initial begin
     wr_req_ready   = 1'b0;
@@ -640,6 +658,7 @@ module pcp_queue_tb;
         cpl_in_data = 1;
         cpl_beat    = 0;
         cpl_requests++;
+        cpl_addr_log.push_back(wr_req.addr);
       end else if (wr_beat_valid && wr_beat_ready) begin
         cpl_cur.record[128*cpl_beat+:128] = wr_beat.data;
         expect_eq(wr_beat.last, cpl_beat, "record beat last flag");
@@ -681,7 +700,10 @@ module pcp_queue_tb;
       cpl_cause_pulses += int'(irq_set.cpl);
       expect_eq(irq_set.cpl_ring_err, error, "CPL_RING_ERR cause with a failed record response");
       if (!wr_done_valid || resp_taken) begin
-        if (cpl_open.size() > 0 && cycle >= cpl_open[0].due && !cpl_hold_response) begin
+        // a held response may still be let through one at a time
+        if (cpl_open.size() > 0 && cycle >= cpl_open[0].due &&
+            (!cpl_hold_response || cpl_release_left > 0)) begin
+          if (cpl_hold_response) cpl_release_left--;
           wr_done_valid  <= 1'b1;
           wr_done_status <= cpl_open[0].status;
         end else begin
@@ -944,26 +966,39 @@ module pcp_queue_tb;
   int         coal_count_fires;
   int         coal_timeout_fires;
   int         coal_clear_meets;
+  int         coal_full_fires;
+  int         coal_full_cons_meets;
+  ring_idx_t  coal_prod;
   irq_cause_t coal_set;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_model    = '0;
       coal_waiting = 0;
+      coal_prod    = '0;
     end else begin
       int  next;
       bit  by_count;
       bit  by_time;
+      bit  by_full;
       if (profile_flush) flush_pulses++;
       if (irq_status != irq_model) fail($sformatf("irq status %0h, model %0h", irq_status, irq_model));
       next     = coal_waiting + int'(irq_set.cpl);
       by_count = (next > 0) && (next >= int'(irq_coalesce.count));
       by_time  = (coal_waiting > 0) && (irq_coalesce.timeout != 0) &&
                  (cycle - coal_first >= longint'(irq_coalesce.timeout));
+      // the records counted in this cycle fill the ring, against CPL_CONS before any write
+      coal_prod    = coal_prod + ring_idx_t'(irq_set.cpl);
+      by_full      = (next > 0) &&
+                     (int'(ring_idx_t'(coal_prod - queue_cfg.cpl_cons)) == (1 << ring_log2[2]));
       coal_set     = irq_set;
-      coal_set.cpl = by_count || by_time;
+      coal_set.cpl = by_count || by_time || by_full;
       if (by_count && irq_coalesce.count > 1) coal_count_fires++;
       if (by_time && !by_count) coal_timeout_fires++;
+      if (by_full && !by_count && !by_time) coal_full_fires++;
+      if (by_full && u_regs.write_en && u_regs.waddr_q == 10'((R_CPL_RING + R_CONS) >> 2)) begin
+        coal_full_cons_meets++;
+      end
       if (irq_clear.cpl && irq_set.cpl && !coal_set.cpl) coal_clear_meets++;
       if (coal_set.cpl) begin
         coal_waiting = 0;
@@ -1042,6 +1077,61 @@ module pcp_queue_tb;
   bit cpl_halt_seen;
   always @(posedge clk) begin
     if (rst_n && queue_status.cpl_halt) cpl_halt_seen = 1;
+  end
+
+  // each consumer index counts only the descriptors that reached the queue whole, and moves
+  // in the cycle after the descriptor's last beat was taken there
+  int cons_late [2];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_delivered = '{0, 0};
+      cons_late    = '{0, 0};
+    end else begin
+      for (int r = DEC; r <= ENC; r++) begin
+        ring_idx_t cons;
+        ring_idx_t lag;
+        cons = (r == DEC) ? queue_status.dec_cons : queue_status.enc_cons;
+        lag  = ring_idx_t'(rd_delivered[r]) - cons;
+        if (lag > 16'd1) begin
+          fail($sformatf("ring %0d: consumer index %0d against %0d descriptors delivered", r, cons,
+                         ring_idx_t'(rd_delivered[r])));
+        end
+        cons_late[r] = (lag != 0) ? cons_late[r] + 1 : 0;
+        if (cons_late[r] > 2) fail($sformatf("ring %0d: consumer index %0d late", r, cons));
+      end
+    end
+  end
+
+  // IDLE sampled in every cycle of a window
+  bit idle_watch;
+  int idle_watch_hits;
+  always @(posedge clk) begin
+    if (rst_n && idle_watch && queue_status.idle) idle_watch_hits++;
+  end
+
+  // software that writes a new descriptor into a decode slot in the cycle in which the
+  // consumer index passes it
+  bit        refill_on;
+  ring_idx_t refill_next;
+  ring_idx_t refill_end;
+  always @(posedge clk) begin
+    if (rst_n && refill_on) begin
+      int    size;
+      int    passed_by;
+      desc_t d;
+      addr_t a;
+      size      = 1 << ring_log2[DEC];
+      passed_by = int'(ring_idx_t'(queue_status.dec_cons - (refill_next - ring_idx_t'(size))));
+      while (refill_next != refill_end && passed_by >= 1 && passed_by <= size) begin
+        d = random_desc(DEC, 0);
+        a = ring_slot_addr(DEC, refill_next, DESC_BYTES);
+        for (int b = 0; b < DESC_BYTES; b++) mem[a + addr_t'(b)] = d[8*b+:8];
+        exp_jobs[DEC].push_back('{desc: d, index: refill_next, status: spec_status(d, DEC)});
+        submitted++;
+        refill_next++;
+        passed_by--;
+      end
+    end
   end
 
   // abort bits seen since the last clear
@@ -2332,6 +2422,262 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  // record addresses against ring indices
+  task automatic expect_record_writes(input ring_idx_t first, input int count, input string what);
+    if (cpl_addr_log.size() != count) begin
+      fail($sformatf("%s: %0d record writes, expected %0d", what, cpl_addr_log.size(), count));
+      return;
+    end
+    foreach (cpl_addr_log[i]) begin
+      expect_eq(cpl_addr_log[i], ring_slot_addr(2, first + ring_idx_t'(i), 32),
+                $sformatf("%s: write %0d address", what, i));
+    end
+  endtask
+
+  // CPL_PROD at 10 with records 10 to 13 in flight, CPL_EN cleared, and the responses OKAY,
+  // SLVERR, OKAY and OKAY; with early set, the last one fails too and CPL_EN is set again while
+  // the two behind the failed record are still held
+  task automatic test_cpl_error_enable_cleared(input bit early);
+    logic [31:0] value;
+    int          writes;
+    int          earlier;
+    int          drops;
+    int          pulses;
+    scenario_begin($sformatf("record write fails with CPL_EN cleared and four writes in flight%s",
+                             early ? ", CPL_EN set again before the last responses" : ""));
+    set_traffic(0, 2);
+    do_reset();
+    setup_rings(4, 4, 4);
+    submit_new(DEC, 10);
+    drain(0);
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 10, "CPL_PROD before the case");
+    reg_write(R_IRQ_STATUS, 32'hF);
+
+    writes = cpl_writes;
+    cpl_fail_at = writes + 2;
+    if (early) cpl_fail_set[writes + 4] = 1;
+    earlier = records;
+    drops = cpl_drops;
+    pulses = cpl_cause_pulses;
+    cpl_addr_log.delete();
+    cpl_hold_response = 1;
+    cpl_release_left = 0;
+    submit_new(DEC, 2);
+    submit_new(ENC, 2);
+    while (cpl_writes - writes < 4 && cycle - scenario_start < 20000) @(posedge clk);
+    expect_eq(cpl_open.size(), 4, "record writes open");
+    expect_record_writes(16'd10, 4, "writes in flight");
+    reg_write(R_CTRL, CTRL_DEC_EN | CTRL_ENC_EN);
+    cpl_halt_seen = 0;
+    cpl_addr_log.delete();
+    if (early) begin
+      cpl_release_left = 2;
+      repeat (100) @(posedge clk);
+      expect_eq(cpl_open.size(), 2, "responses held behind the failed record");
+      reg_write(R_CTRL, CTRL_ALL);
+      repeat (100) @(posedge clk);
+      expect_eq(cpl_writes - writes, 6, "rewrites while two responses are held");
+      expect_eq(records - earlier, 1, "records counted before the held responses");
+      cpl_hold_response = 0;
+    end else begin
+      cpl_hold_response = 0;
+      repeat (200) @(posedge clk);
+
+      // the responses behind the failed record neither count nor raise a cause
+      expect_eq(records - earlier, 1, "records counted");
+      expect_eq(cpl_cause_pulses - pulses, 1, "CPL causes");
+      expect_eq(cpl_drops - drops, 2, "responses taken without effect");
+      expect_eq(cpl_writes - writes, 4, "record writes while CPL_EN is clear");
+      expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear");
+      reg_read(R_CPL_RING + R_PROD, value);
+      expect_eq(value, 11, "CPL_PROD stays on the failed record");
+      reg_read(R_STATUS, value);
+      expect_eq(value & ST_CPL_HALT_BIT, 0, "CPL_HALT in STATUS");
+      reg_write(R_CTRL, CTRL_ALL);
+    end
+    reg_read(R_IRQ_STATUS, value);
+    expect_eq(value & IRQ_CPL_ERR_BIT, IRQ_CPL_ERR_BIT, "CPL_RING_ERR cause");
+
+    // the failed record and those behind it go again to the same indices
+    drain(0);
+    expect_eq(records - earlier, 4, "records after CPL_EN was set again");
+    expect_eq(cpl_drops - drops, 2, "responses taken without effect");
+    expect_eq(cpl_halt_seen, 0, "CPL_HALT with CPL_EN clear at the failure");
+    if (cpl_seq.size() != 0) fail("records never written again");
+    expect_record_writes(16'd11, 3, "writes after CPL_EN was set again");
+    reg_read(R_CPL_RING + R_PROD, value);
+    expect_eq(value, 14, "CPL_PROD after the rewrite");
+    cpl_fail_at = -1;
+    cpl_fail_set.delete();
+    reg_write(R_IRQ_STATUS, 32'hF);
+    scenario_end();
+  endtask
+
+  // STOP set while decode indices 8 to 11 are read, and the read failing at the first beat of
+  // index 8 + position; IDLE stays clear until the re-read's job has written its record
+  task automatic test_stop_reread_idle(input int position);
+    logic [31:0] value;
+    addr_t       bad;
+    int          earlier;
+    scenario_begin($sformatf("STOP during a read of four that fails at descriptor %0d, IDLE in every cycle",
+                             position));
+    set_traffic(3, 2);
+    do_reset();
+    setup_rings(4, 4, 5);
+    submit_new(DEC, 8);
+    drain(0);
+    wait_idle();
+
+    bad = ring_slot_addr(DEC, 16'd8 + ring_idx_t'(position), DESC_BYTES);
+    rd_error_at[bad]   = 1;
+    rd_error_beat[bad] = 0;
+    rd_error_drop      = 0;
+    rd_error_once      = 1;
+    earlier = records;
+    req_addr_log.delete();
+    req_len_log.delete();
+    rd_beat_hold = 1;
+    submit_new(DEC, 4);
+    while (!desc_busy && cycle - scenario_start < 20000) @(posedge clk);
+    idle_watch_hits = 0;
+    idle_watch = 1;
+    reg_write(R_CTRL, CTRL_ALL | CTRL_STOP);
+    rd_beat_hold = 0;
+    while (records - earlier < position + 1 && cycle - scenario_start < 20000) @(posedge clk);
+    idle_watch = 0;
+    expect_eq(idle_watch_hits, 0, "cycles with IDLE set before the re-read's record");
+    expect_eq(records - earlier, position + 1, "records of the read and the re-read");
+    expect_reads(DEC, '{16'd8, 16'd8 + ring_idx_t'(position)}, '{4, 1}, "reads with STOP set");
+    wait_idle();
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 9 + position, "DEC_CONS after the re-read");
+    expect_reads(DEC, '{16'd8, 16'd8 + ring_idx_t'(position)}, '{4, 1}, "reads once idle");
+
+    rd_error_drop = -1;
+    rd_error_once = 0;
+    reg_write(R_CTRL, CTRL_ALL);
+    drain(0);
+    scenario_end();
+  endtask
+
+  // ring of four at DEC_CONS 4 with DEC_PROD 8: index 6 fails while index 5 is still buffered,
+  // and every slot is written again as soon as the consumer index passes it
+  task automatic test_cons_refill();
+    logic [31:0] value;
+    addr_t       bad;
+    int          earlier;
+    addr_t       addrs [$];
+    int          lens [$];
+    scenario_begin("consumer index at queue entry, slots reused as soon as it passes them");
+    set_traffic(3, 2);
+    do_reset();
+    setup_rings(2, 4, 5);
+    submit_new(DEC, 4);
+    drain(0);
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 4, "DEC_CONS before the case");
+
+    bad = ring_slot_addr(DEC, 16'd6, DESC_BYTES);
+    rd_error_at[bad]   = 1;
+    rd_error_beat[bad] = 0;
+    rd_error_drop      = 4;
+    rd_error_once      = 1;
+    earlier = records;
+    req_addr_log.delete();
+    req_len_log.delete();
+    refill_next = 16'd8;
+    refill_end  = 16'd20;
+    submit_new(DEC, 4);
+    refill_on = 1;
+    while (sw_prod[DEC] != refill_end && cycle - scenario_start < 50000) begin
+      if (sw_prod[DEC] != refill_next) begin
+        sw_prod[DEC] = refill_next;
+        reg_write(R_DEC_RING + R_PROD, 32'(refill_next));
+      end else begin
+        @(posedge clk);
+      end
+    end
+    drain(0);
+    refill_on = 0;
+    expect_eq(records - earlier, 16, "records, one per descriptor");
+    reg_read(R_DEC_RING + R_CONS, value);
+    expect_eq(value, 20, "DEC_CONS at the end");
+    void'(ring_reads(DEC, addrs, lens));
+    if (addrs.size() < 2) begin
+      fail($sformatf("%0d decode reads", addrs.size()));
+    end else begin
+      expect_eq(addrs[0], ring_slot_addr(DEC, 16'd4, DESC_BYTES), "failing read address");
+      expect_eq(lens[0], 4 * DESC_BYTES, "failing read length");
+      expect_eq(addrs[1], ring_slot_addr(DEC, 16'd5, DESC_BYTES), "re-read address");
+      expect_eq(lens[1], DESC_BYTES, "re-read length");
+    end
+    rd_error_drop = -1;
+    rd_error_once = 0;
+    scenario_end();
+  endtask
+
+  // COALESCE_COUNT above the completion ring with no timeout: a full ring sets the cause
+  task automatic test_coalesce_full();
+    logic [31:0] value;
+    int          earlier;
+    int          full_fires = coal_full_fires;
+    scenario_begin("coalescing count above the completion ring, timeout off");
+    set_traffic(0, 0);
+    setup_rings(5, 5, 2);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_write(R_IRQ_ENABLE, IRQ_CPL_BIT);
+    reg_write(R_COAL_COUNT, 10);
+    reg_write(R_COAL_TIMEOUT, 0);
+    earlier = records;
+    submit_new(DEC, 3);
+    submit_new(ENC, 3);
+    repeat (400) @(posedge clk);
+    expect_eq(records - earlier, 4, "records in a ring of four");
+    expect_cpl(1, "cause with the ring full");
+    if (!irq) fail("irq_o low with the ring full");
+    reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    repeat (50) @(posedge clk);
+    expect_cpl(0, "cause with the ring still full and nothing new");
+
+    // two records of ten in a ring with room wait, and two more fill it again
+    consume();
+    repeat (300) @(posedge clk);
+    expect_eq(records - earlier, 6, "records after the ring was consumed");
+    expect_cpl(0, "two records waiting in a ring with room");
+    submit_new(DEC, 2);
+    repeat (300) @(posedge clk);
+    expect_eq(records - earlier, 8, "records after two more jobs");
+    expect_cpl(1, "cause with the ring full again");
+    reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    consume();
+
+    // random counts above small rings, with and without a timeout; a count of one at the end
+    // signals whatever waits
+    for (int round = 0; round < 8; round++) begin
+      int size_log2 = urange(0, 3);
+      reg_write(R_CTRL, 32'h0);
+      set_ring(2, size_log2, ring_base[2]);
+      reg_write(R_CTRL, CTRL_ALL);
+      reg_write(R_COAL_COUNT, 32'((1 << size_log2) + urange(1, 8)));
+      reg_write(R_COAL_TIMEOUT, urange(0, 1) ? 32'(urange(1, 60)) : 32'h0);
+      for (int i = 0; i < urange(3, 12); i++) submit_new(i % 2, 1);
+      drain(1);
+      repeat (40) @(posedge clk);
+      reg_write(R_COAL_COUNT, 1);
+      repeat (4) @(posedge clk);
+      if (coal_waiting != 0) fail($sformatf("%0d records left unsignalled", coal_waiting));
+      reg_write(R_IRQ_STATUS, IRQ_CPL_BIT);
+    end
+    if (coal_full_fires - full_fires < 2) fail("the full ring set the cause fewer than twice");
+
+    reg_write(R_COAL_COUNT, 0);
+    reg_write(R_COAL_TIMEOUT, 0);
+    reg_write(R_IRQ_STATUS, 32'hF);
+    reg_write(R_IRQ_ENABLE, 0);
+    scenario_end();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // main
 
@@ -2354,6 +2700,7 @@ module pcp_queue_tb;
     araddr    = '0;
     rready    = 1'b0;
     cpl_fail_at = -1;
+    rd_error_drop = -1;
     ring_log2[0] = 0;
     ring_log2[1] = 0;
     ring_log2[2] = 0;
@@ -2390,6 +2737,12 @@ module pcp_queue_tb;
       test_coalesce();
       test_disable_during_read();
       test_stop_idle();
+      test_cpl_error_enable_cleared(0);
+      test_cpl_error_enable_cleared(1);
+      test_stop_reread_idle(0);
+      test_stop_reread_idle(2);
+      test_cons_refill();
+      test_coalesce_full();
       if (pass == 0 && !$test$plusargs("short")) test_index_wrap();
     end
 
@@ -2402,9 +2755,12 @@ module pcp_queue_tb;
     if (cpl_open_peak < int'(CPL_OPEN_MAX)) fail($sformatf("at most %0d record writes open", cpl_open_peak));
     if (prod_during_fetch == 0) fail("no producer write met a descriptor read");
     if (cons_during_record == 0) fail("no CPL_CONS write met a record write");
+    if (coal_full_fires == 0) fail("no cause set by a full completion ring alone");
+    if (coal_full_cons_meets == 0) fail("no CPL_CONS write met a cause set by a full ring");
     scenario_end();
 
-    $display("cycles: %0d", cycle);
+    $display("cycles: %0d, full-ring causes %0d, of them against a CPL_CONS write %0d", cycle,
+             coal_full_fires, coal_full_cons_meets);
     $display("queue: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "queue testbench failed");
     $finish;

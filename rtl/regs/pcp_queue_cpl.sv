@@ -15,7 +15,8 @@ module pcp_queue_cpl
   output logic         dec_done_ready_o,
   input  dec_token_t   dec_done_i,
   input  logic [1:0]   comb_pending_i,
-  input  logic [1:0]   comb_error_i,
+  input  logic [1:0]   comb_written_i,
+  input  status_e [1:0] comb_status_i,
   input  logic         enc_done_valid_i,
   output logic         enc_done_ready_o,
   input  enc_done_t    enc_done_i,
@@ -32,6 +33,7 @@ module pcp_queue_cpl
   output logic         cpl_halt_o,
   output logic         cpl_written_o,
   output logic         cpl_error_o,
+  output logic         ring_full_o,
   output logic         busy_o,
 
   // dma write client
@@ -91,6 +93,7 @@ module pcp_queue_cpl
   logic        dec_valid;
   logic        comb_wait;
   logic        comb_failed;
+  logic        comb_written;
   status_e     dec_status;
   logic        take;
   logic        take_dec;
@@ -106,6 +109,7 @@ module pcp_queue_cpl
   ring_idx_t   ring_mask;
   logic [RING_IDX_W:0] ring_size;
   ring_idx_t   take_fill;
+  ring_idx_t   fill;
   ring_idx_t   send_index;
   ring_idx_t   send_fill;
   logic        can_take;
@@ -125,10 +129,11 @@ module pcp_queue_cpl
 
   // a decode job is done once its combining write-back has reported its last response
   assign comb_wait   = dec_done_i.buf_valid && comb_pending_i[dec_done_i.buf_id];
-  assign comb_failed = dec_done_i.buf_valid && comb_error_i[dec_done_i.buf_id];
+  assign comb_failed = dec_done_i.buf_valid && (comb_status_i[dec_done_i.buf_id] != ST_OK);
+  assign comb_written = dec_done_i.buf_valid && comb_written_i[dec_done_i.buf_id];
   assign dec_valid   = dec_done_valid_i && !comb_wait;
-  assign dec_status  = (comb_failed && dec_done_i.status == ST_OK) ? ST_DMA_ERROR :
-                       dec_done_i.status;
+  assign dec_status  = (comb_failed && dec_done_i.status == ST_OK) ?
+                       comb_status_i[dec_done_i.buf_id] : dec_done_i.status;
 
   // ring space, counted over every record held so far
   assign held       = tail_q - head_q;
@@ -179,6 +184,7 @@ module pcp_queue_cpl
     dec_record.crc_ok        = dec_done_i.crc_ok && (dec_status == ST_OK) &&
                                (dec_done_i.job.crc_len != '0);
     dec_record.comb_undefined = dec_done_i.comb_undefined || comb_failed;
+    dec_record.comb_written  = comb_written && !dec_record.comb_undefined;
     dec_record.list_used     = 8'(dec_done_i.list_used);
     dec_record.attempts      = 8'(dec_done_i.attempts);
     dec_record.ring_index    = dec_done_i.job.ring_index;
@@ -309,6 +315,10 @@ module pcp_queue_cpl
   assign cpl_error_o   = resp_error;
   assign busy_o        = (held != '0) || (drop_q != '0) || retire_q.valid;
 
+  // ring full with this cycle's record counted, against CPL_CONS before any write in the cycle
+  assign fill        = prod_q - cfg_i.cpl_cons;
+  assign ring_full_o = resp_ok ? (fill == ring_mask) : ((RING_IDX_W + 1)'(fill) == ring_size);
+
   // assertions
   `PCP_ASSERT_HANDSHAKE(wr_req_a, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(wr_beat_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
@@ -339,5 +349,10 @@ module pcp_queue_cpl
     resp_ok |-> record_q[head_entry].reserved_14 == '0 && record_q[head_entry].reserved_09 == '0 && record_q[head_entry].reserved_flags == '0,
     clk_i, rst_ni)
   `PCP_ASSERT(retire_decode_only_a, retire_q.valid |-> $past(dec_free_o), clk_i, rst_ni)
+  `PCP_ASSERT(full_no_record_a, ring_full_o |-> !take && !raise, clk_i, rst_ni)
+  `PCP_ASSERT(halt_enabled_a, $rose(halt_q) |-> $past(resp_error) && $past(cfg_i.cpl_en), clk_i,
+              rst_ni)
+  `PCP_ASSERT(rewrite_at_failed_a, resp_error |=> (issue_q == head_q) && (prod_q == $past(prod_q)),
+              clk_i, rst_ni)
 
 endmodule
