@@ -583,7 +583,7 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
    :header-rows: 1
    :widths: 24 76
 
-   * - jobs
+   * - stimulus
      - content
    * - decode
      - L = 1 at any N, L = 2, 4 and 8 and adaptive jobs with Lmax = 8 at N
@@ -632,8 +632,8 @@ The invariants below are asserted on every frame.
   reliability mask without rate matching its information bits re-encode to
   the same codeword.
 * No job writes its result without OK, unless an injected error hit its
-  result, result list or sums, no decode job whose K differs from the mask reads its LLRs,
-  and every burst lies in a buffer of its client.
+  result, result list or sums. No decode job whose K differs from the mask
+  reads its LLRs, and every burst lies in a buffer of its client.
 * The list manager's assertions are compiled in (``--assert``), and any
   assertion in the design fails the test.
 * ``irq_o`` follows every record write response and every W1C.
@@ -641,9 +641,9 @@ The invariants below are asserted on every frame.
   indices stay still while STOP holds, also with jobs rung after STOP. A
   halted descriptor ring stops on its failed entry, raises its cause and
   resumes there once the enable bit is cleared and set again. A halted
-  completion ring keeps CPL_PROD on the failed record and, after CPL_EN is
-  cleared and set, writes it and those behind it again, so that every job
-  still has exactly one record.
+  completion ring raises CPL_RING_ERR and keeps CPL_PROD still, and after
+  CPL_EN is cleared and set every job still has exactly one record, in
+  order.
 
 Where the specification allows two outcomes, both are accepted and counted.
 An abort that may meet the end of the descriptor read, or that comes after
@@ -652,8 +652,8 @@ a combining job then holds its old contents or the new sums to match. An
 abort before every input beat has arrived must end the job ABORTED with
 LIST_USED and ATTEMPTS of 0. An aborted job reports 0 and 0, 1 and 1
 (L = 1 and adaptive), L and 1 (list) or Lmax and 2 (adaptive). A failed
-result or scatter-list write after the decode reports the attempts the model
-gives, a failed write of the sums any prefix of them, and a failed read none.
+result write reports the attempts the model gives, a failed result list or
+write of the sums any prefix of them, and any other failed read none.
 A combining job queued behind another job on its buffer accepts either
 outcome of any abort, because its bursts cannot be told from that job's by
 address. Jobs with an injected error are never aborted.
