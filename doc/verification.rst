@@ -574,7 +574,8 @@ Random traffic
 ~~~~~~~~~~~~~~
 
 The random traffic tests (``dv/data/test_random.cpp``, with the code and
-frame generators in ``dv/data/random_stimulus.h``) send one stream of jobs
+frame generators in ``dv/data/random_stimulus.h`` and the record, buffer and
+burst checks in ``dv/data/random_checks.h``) send one stream of jobs
 of every kind through small rings that wrap, on fixed seeds. The memory
 draws its latencies and its read and write backpressure from the seed. The
 suite seed (``DATA_SEED``) moves every stream when it differs from 1.

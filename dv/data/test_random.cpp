@@ -1,4 +1,4 @@
-#include "random_stimulus.h"
+#include "random_checks.h"
 
 using namespace pcp;
 
@@ -10,39 +10,17 @@ constexpr uint64_t kPoisonBase = 0x7'0000'0000ULL;
 // cycles for irq_o to follow a record write response or a W1C
 constexpr uint64_t kIrqSlack = 16;
 
-constexpr unsigned kCombBuffers = 4;
 constexpr uint16_t kCombProfile = 0x40;
 constexpr uint16_t kFaultProfile = 0x1000;
-constexpr uint8_t kGuard = 0xA5;
 
-// AXI4 IDs of the clients
-constexpr unsigned kDescRead = 0, kDecMaskRead = 1, kLlrRead = 2, kCombRead = 3, kEncMaskRead = 4, kPayloadRead = 5,
-                   kListRead = 7;
-constexpr unsigned kRecordWrite = 0, kCombWrite = 1, kResultWrite = 2, kEncodeWrite = 3;
-
-using Pair = std::pair<uint8_t, uint8_t>;
-
-class Traffic : public Stimulus {
+class Traffic : public TrafficChecks {
  public:
-  Traffic(const AxiMemConfig& config, uint64_t seed) : Stimulus(seed), env(config, 120000000) {}
+  Traffic(const AxiMemConfig& config, uint64_t seed) : TrafficChecks(config, seed) {}
 
-  Env env;
-  std::map<uint32_t, Job> jobs;
-  std::map<std::pair<uint16_t, uint8_t>, Profile> profiles;
-  std::vector<uint32_t> order;
-  std::vector<CombBuffer> buffers{kCombBuffers};
-  Pieces comb_regions;
-  Pieces comb_lists;
-  std::vector<std::pair<uint64_t, uint64_t>> ring_regions, record_regions;
-  Counts counts;
-  size_t records_done = 0;
   uint32_t next_tag = 0x52000000;
   uint64_t poison = kPoisonBase;
-  uint64_t lag_until = 0;
-  unsigned partial = 0;
   uint16_t fresh_profile = kFaultProfile;
   uint32_t ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
-  bool until_full = false;
   bool published[2] = {true, true};
   bool quiet = false;
 
@@ -54,10 +32,6 @@ class Traffic : public Stimulus {
   bool masked = false;
   bool irq_failed = false;
   uint32_t irq_enable = 0xF;
-
-  // cycle at which the last beat of each read burst in the log was taken, zero while it is outstanding
-  std::vector<uint64_t> read_done;
-  std::array<size_t, 16> read_next{};
 
   void watch_irq() {
     env.tb.on_before_edge([this] {
@@ -205,34 +179,6 @@ class Traffic : public Stimulus {
 
   size_t result_bytes(const Descriptor& d) {
     return (d.flags & PCP_FLAG_OUT_CODEWORD) ? (1u << d.n_log2) / 8 : (d.k - d.crc_len + 7) / 8;
-  }
-
-  // expectation from the model, keeping the ring fields that put() set
-  void set_expect(Job& job, Expect& e, const DecodeJob& model) {
-    const uint16_t index = e.record.ring_index;
-    e.record = model.record;
-    e.record.tag = job.tag;
-    e.record.type = 0;
-    e.record.ring_index = index;
-    if (model.writes_comb && model.record.status == ST_OK) e.record.flags |= PCP_CPL_FLAG_COMB_WRITTEN;
-    e.output = model.output;
-    e.bound = model.bound;
-    e.check_output = model.record.status == ST_OK;
-    job.comb_after = model.comb_after;
-    if (exact_expected(job) && model.record.status == ST_OK)
-      check(model.codeword == job.codeword, "decode tag %08x: the model does not decode its noiseless frame (N %u K %u E %u C %u L %u flags %x)", job.desc.tag, 1u << job.desc.n_log2, job.desc.k, job.desc.e, job.desc.crc_len, job.desc.list_size, job.desc.flags);
-  }
-
-  // noiseless frames without puncturing or stored sums decode exactly; with a CRC only when the
-  // information bits sent pass it, since on a mask that is not domination contiguous a list may
-  // select another path that passes
-  bool exact_expected(const Job& job) {
-    const Descriptor& d = job.desc;
-    if (!job.noiseless || (d.flags & PCP_FLAG_PUNCTURE) || job.comb >= 0) return false;
-    if (d.crc_len == 0) return true;
-    std::vector<uint8_t> info;
-    for (int position : info_positions(job.frozen)) info.push_back(job.codeword[size_t(position)]);
-    return info == attach_crc(job.payload, d.crc_len, d.crc_poly, d.crc_init);
   }
 
   // a decode job with its buffers placed; a combining job whose buffer has an earlier job in flight
@@ -604,278 +550,6 @@ class Traffic : public Stimulus {
     job.output.push_back({d.out_addr, 16});
     counts.invalid += status == ST_INVALID ? 1 : 0;
     submit(decode, d, e, job);
-  }
-
-  // record fields that the specification leaves to one of a few values
-  std::vector<Pair> attempt_prefixes(const Job& job, const Pair& ran) {
-    std::vector<Pair> pairs{{0, 0}};
-    if (job.mode != Mode::list) pairs.push_back({1, 1});
-    if (ran.second > 1 || job.mode == Mode::list) pairs.push_back(ran);
-    return pairs;
-  }
-
-  // a DMA error on the buffer that the fault names, and what the combining buffer then holds
-  void expect_fault(Job& job, Expect& e) {
-    const Pair ran{e.record.list_used, e.record.attempts};
-    e.record.status = ST_DMA_ERROR;
-    e.record.flags = 0;
-    e.check_output = false;
-    if (!job.decode) return;
-    const bool combining = job.desc.flags & PCP_FLAG_COMBINE;
-    switch (job.fault) {
-      case Fault::output:
-        job.pairs = {ran};
-        e.record.flags = combining ? PCP_CPL_FLAG_COMB_WRITTEN : 0;
-        break;
-      case Fault::output_list:
-        job.pairs = attempt_prefixes(job, ran);
-        e.record.flags = combining ? PCP_CPL_FLAG_COMB_WRITTEN : 0;
-        break;
-      case Fault::comb_write:
-        job.pairs = attempt_prefixes(job, ran);
-        e.record.flags = PCP_CPL_FLAG_COMB_UNDEFINED;
-        break;
-      default:
-        job.pairs = {{0, 0}};
-    }
-  }
-
-  // expectations that wait for earlier records, resolved as each record is read
-  void prepare(const Completion& c) {
-    auto it = jobs.find(c.tag);
-    if (it == jobs.end() || it->second.done || it->second.lost) return;
-    Job& job = it->second;
-    Expect* e = expect_of(job);
-    if (!e) return;
-    if (job.deferred && !job.abort_strict) {
-      const DecodeJob model = decode_job(job.desc, 0, job.mask_bytes, job.input_bytes, buffers[job.comb].expected,
-                                         build_accepted());
-      set_expect(job, *e, model);
-    }
-    if (job.fault != Fault::none) expect_fault(job, *e);
-    job.expected_flags = e->record.flags;
-    if (job.pairs.empty()) return;
-    const Pair seen{c.list_used, c.attempts};
-    e->record.list_used = job.pairs[0].first;
-    e->record.attempts = job.pairs[0].second;
-    for (const Pair& pair : job.pairs)
-      if (pair == seen) {
-        e->record.list_used = seen.first;
-        e->record.attempts = seen.second;
-      }
-  }
-
-  // completion ring consumer
-  void consume(unsigned limit) {
-    Ring& cpl = env.cpl;
-    const uint16_t prod = uint16_t(env.rd_ring(cpl, PCP_RING_PROD));
-    const unsigned pending = uint16_t(prod - cpl.cons);
-    if (pending > cpl.size()) {
-      fail("CPL_PROD %u runs more than the ring size ahead of CPL_CONS %u", prod, cpl.cons);
-      return;
-    }
-    if (pending == cpl.size()) ++counts.cpl_full;
-    const unsigned take = std::min(pending, limit);
-    for (unsigned i = 0; i < take; ++i) {
-      uint8_t image[kCplBytes];
-      env.mem.read(env.entry_addr(cpl, cpl.cons, kCplBytes), image, kCplBytes);
-      const CplRecord record = record_from_image(image);
-      prepare(record.c);
-      env.check_record(record);
-      after_records();
-      ++cpl.cons;
-    }
-    if (take) env.wr_ring(cpl, PCP_RING_CONS, cpl.cons);
-  }
-
-  void service(unsigned cycles) {
-    env.tb.step(cycles);
-    if (env.tb.cycle() < lag_until) {
-      if (!until_full || uint16_t(env.rd_ring(env.cpl, PCP_RING_PROD) - env.cpl.cons) < env.cpl.size()) return;
-      until_full = false;
-      lag_until = 0;
-    }
-    consume(partial ? partial : 0xFFFF);
-  }
-
-  std::vector<uint8_t> bytes_of(const Pieces& pieces) {
-    std::vector<uint8_t> bytes;
-    for (auto& piece : pieces) {
-      const std::vector<uint8_t> part = env.mem.bytes(piece.first, piece.second);
-      bytes.insert(bytes.end(), part.begin(), part.end());
-    }
-    return bytes;
-  }
-
-  void check_buffer(const CombBuffer& buffer, uint32_t tag) {
-    const std::vector<uint8_t> seen = bytes_of(buffer.pieces);
-    for (size_t i = 0; i < seen.size(); ++i)
-      if (!check(seen[i] == buffer.expected[i], "combining buffer after tag %08x: byte %zu is %d, expected %d", tag, i,
-                 int(int8_t(seen[i])), int(int8_t(buffer.expected[i]))))
-        return;
-    bool guards = true;
-    for (auto& piece : buffer.pieces)
-      for (unsigned i = 0; i < 16; ++i)
-        guards = guards && env.mem.rd8(piece.first - 16 + i) == kGuard &&
-                 env.mem.rd8(piece.first + piece.second + i) == kGuard;
-    check(guards, "combining buffer after tag %08x: bytes next to it were written", tag);
-  }
-
-  // the record's combining flags decide what the buffer holds from now on
-  void settle_comb(Job& job, const Completion& c) {
-    CombBuffer& buffer = buffers[job.comb];
-    --buffer.in_flight;
-    buffer.faulted -= job.fault != Fault::none ? 1 : 0;
-    // flags that differ from a certain expectation are already reported by check_record; the buffer
-    // follows the expectation then, so one wrong record does not fail every later job on it
-    uint8_t flags = c.flags;
-    if (!job.abort_either && (flags & 6) != (job.expected_flags & 6)) flags = job.expected_flags;
-    const bool written = (flags & PCP_CPL_FLAG_COMB_WRITTEN) || (c.status == ST_OK && !job.comb_after.empty());
-    const bool undefined = flags & PCP_CPL_FLAG_COMB_UNDEFINED;
-    check(!(written && undefined), "decode tag %08x: COMB_WRITTEN and COMB_UNDEFINED together", c.tag);
-    if (c.status == ST_ABORTED)
-      check(!written && !undefined, "decode tag %08x: ABORTED with combining flags %x", c.tag, c.flags);
-    if (written && check(!job.comb_after.empty(), "decode tag %08x: COMB_WRITTEN on a job that writes no sums", c.tag)) {
-      for (size_t i = 0; i < job.comb_after.size(); ++i) buffer.expected[i] = uint8_t(job.comb_after[i]);
-      ++counts.comb_written;
-    } else if (undefined) {
-      buffer.defined = false;
-      ++counts.comb_undefined;
-    } else {
-      ++counts.comb_untouched;
-    }
-    if (buffer.in_flight == 0 && buffer.defined) check_buffer(buffer, c.tag);
-  }
-
-  // invariants of every decoded frame, on the bytes the block wrote
-  void check_frame(const Job& job, const Completion& c) {
-    const Descriptor& d = job.desc;
-    const std::vector<uint8_t> bytes = bytes_of(job.output);
-    const std::vector<int> positions = info_positions(job.frozen);
-    if (d.flags & PCP_FLAG_OUT_CODEWORD) {
-      char what[64];
-      std::snprintf(what, sizeof what, "decode tag %08x", c.tag);
-      check_codeword(bytes, job.frozen, what);
-      const std::vector<uint8_t> estimate = unpack_bits(bytes, job.frozen.size());
-      std::vector<uint8_t> info;
-      for (int position : positions) info.push_back(estimate[size_t(position)]);
-      const std::vector<uint8_t> again = encode_codeword(info, job.frozen);
-      const bool systematic = again == estimate;
-      if (job.systematic)
-        check(systematic, "decode tag %08x: re-encoding the information bits of the codeword output does not give it back",
-              c.tag);
-      ++counts.reencoded;
-    }
-    if (!exact_expected(job)) return;
-    std::vector<uint8_t> sent = job.codeword;
-    if (!(d.flags & PCP_FLAG_OUT_CODEWORD)) {
-      sent.clear();
-      for (unsigned j = 0; j < unsigned(d.k - d.crc_len); ++j) sent.push_back(job.codeword[size_t(positions[j])]);
-    }
-    check(bytes == pack_bits(sent), "decode tag %08x: a noiseless frame is not decoded exactly", c.tag);
-    if (d.crc_len)
-      check(c.flags & PCP_CPL_FLAG_CRC_OK, "decode tag %08x: CRC_OK clear on a noiseless frame", c.tag);
-    ++counts.noiseless_exact;
-  }
-
-  void tally(const Job& job, const Completion& c) {
-    if (c.status == ST_UNSUPPORTED) ++counts.unsupported;
-    if (job.abort_either) ++(c.status == ST_ABORTED ? counts.either_aborted : counts.either_own);
-    if (!job.decode || c.status != ST_OK) return;
-    if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
-    if (job.mode == Mode::adaptive) ++counts.adaptive_ok;
-    if (c.attempts == 2) ++counts.retries;
-    if (job.desc.crc_len && !(c.flags & PCP_CPL_FLAG_CRC_OK)) ++counts.crc_failed;
-  }
-
-  // record checks beyond the model
-  void after_records() {
-    for (; records_done < env.records.size(); ++records_done) {
-      const Completion& c = env.records[records_done].c;
-      auto it = jobs.find(c.tag);
-      if (it == jobs.end()) continue;
-      Job& job = it->second;
-      if (job.done) {
-        fail("second record for tag %08x", c.tag);
-        continue;
-      }
-      job.done = true;
-      if (job.fault_handle >= 0) env.mem.remove_error(job.fault_handle);
-      if (job.decode) --profiles[job.key].users;
-      if (job.comb >= 0) settle_comb(job, c);
-      tally(job, c);
-      const char* kind = job.decode ? "decode" : "encode";
-      if (c.status == ST_ABORTED) ++counts.aborted_seen;
-      if (c.status == ST_OK) {
-        const uint64_t elapsed = env.tb.cycle() - job.put_cycle;
-        check(uint64_t(c.cycles) + c.select_cycles <= elapsed,
-              "%s tag %08x: CYCLES %u and SELECT_CYCLES %u exceed the %llu cycles since it was queued", kind, c.tag,
-              c.cycles, c.select_cycles, (unsigned long long)elapsed);
-        if (job.decode) check_frame(job, c);
-        continue;
-      }
-      if (job.fields_bad && !job.decode)
-        check(c.cycles == 0 && c.select_cycles == 0, "encode tag %08x: cycle counts %u %u on a job that never ran",
-              c.tag, c.cycles, c.select_cycles);
-      if (c.status == ST_ABORTED && job.decode) {
-        const Pair seen{c.list_used, c.attempts};
-        const Pair ran = job.mode == Mode::single ? Pair{1, 1} : job.mode == Mode::list
-                                                                    ? Pair{job.desc.list_size, 1}
-                                                                    : Pair{job.desc.list_size, 2};
-        const std::vector<Pair> pairs = attempt_prefixes(job, ran);
-        check(std::find(pairs.begin(), pairs.end(), seen) != pairs.end(),
-              "decode tag %08x: ABORTED with LIST_USED %u ATTEMPTS %u", c.tag, c.list_used, c.attempts);
-      }
-      if (c.status == ST_ABORTED && job.decode && job.abort_strict)
-        check(c.cycles == 0 && c.select_cycles == 0,
-              "decode tag %08x: aborted before its LLRs were read, yet CYCLES %u and SELECT_CYCLES %u", c.tag, c.cycles,
-              c.select_cycles);
-
-      // no output write without OK, but a failed write of the output itself or of the sums beside it
-      if (job.fault == Fault::output || job.fault == Fault::output_list || job.fault == Fault::comb_write) continue;
-      const auto& log = env.mem.log();
-      for (size_t i = job.put_log; i < log.size(); ++i) {
-        const AxiAccess& a = log[i];
-        const uint64_t lo = a.addr & ~uint64_t(15);
-        if (a.write && a.id != kRecordWrite && overlaps(lo, lo + 16ull * a.beats, job.output)) {
-          fail("%s tag %08x index %u: ended %s after a write to its output at cycle %llu", kind, c.tag, job.index,
-               status_name(c.status).c_str(), (unsigned long long)a.cycle);
-          break;
-        }
-        if (job.k_differs && job.decode && !a.write && a.id == kLlrRead &&
-            overlaps(lo, lo + 16ull * a.beats, job.input)) {
-          fail("decode tag %08x index %u: LLRs read although K differs from the mask", c.tag, job.index);
-          break;
-        }
-      }
-    }
-  }
-
-  // pieces covered by bursts from log entry from on whose data has all arrived
-  bool delivered(size_t from, const Pieces& pieces, unsigned id, uint64_t until) {
-    const auto& log = env.mem.log();
-    read_done.resize(log.size(), 0);
-    for (auto& piece : pieces) {
-      std::vector<std::pair<uint64_t, uint64_t>> spans;
-      for (size_t i = from; i < log.size() && log[i].cycle <= until; ++i) {
-        const AxiAccess& a = log[i];
-        if (a.write || a.id != id || read_done[i] == 0 || read_done[i] > until) continue;
-        const uint64_t lo = a.addr & ~uint64_t(15);
-        spans.push_back({lo, lo + 16ull * a.beats});
-      }
-      std::sort(spans.begin(), spans.end());
-      uint64_t reach = piece.first;
-      for (auto& span : spans)
-        if (span.first <= reach) reach = std::max(reach, span.second);
-      if (reach < piece.first + piece.second) return false;
-    }
-    return true;
-  }
-
-  Expect* expect_of(const Job& job) {
-    for (Expect& e : job.decode ? env.dec_expect : env.enc_expect)
-      if (e.record.tag == job.tag) return &e;
-    return nullptr;
   }
 
   // abort soon after the fetch
@@ -1254,64 +928,6 @@ class Traffic : public Stimulus {
     forget_jobs(true);
     ++counts.full_resets;
     restart();
-  }
-
-  // bursts against the buffers of their clients
-  void check_accesses() {
-    enum { rings, masks, inputs, lists, outputs, records, combs, kinds };
-    std::vector<std::vector<std::pair<uint64_t, uint64_t>>> regions(kinds);
-    for (const auto& ring : ring_regions) regions[rings].push_back(ring);
-    for (const auto& ring : record_regions) regions[records].push_back(ring);
-    for (auto& piece : comb_regions) regions[combs].push_back({piece.first, piece.first + piece.second});
-    for (auto& piece : comb_lists) regions[lists].push_back({piece.first, piece.first + piece.second});
-    for (auto& entry : jobs) {
-      const Job& job = entry.second;
-      for (auto& piece : job.mask) regions[masks].push_back({piece.first, piece.first + piece.second});
-      for (auto& piece : job.input) regions[inputs].push_back({piece.first, piece.first + piece.second});
-      for (auto& piece : job.lists) regions[lists].push_back({piece.first, piece.first + piece.second});
-      if (!job.fields_bad)
-        for (auto& piece : job.output) regions[outputs].push_back({piece.first, piece.first + piece.second});
-    }
-    // rings placed again after a reset may overlap the earlier ones, so each kind's regions are merged
-    for (auto& kind : regions) {
-      std::sort(kind.begin(), kind.end());
-      std::vector<std::pair<uint64_t, uint64_t>> merged;
-      for (auto& region : kind)
-        if (!merged.empty() && region.first <= merged.back().second)
-          merged.back().second = std::max(merged.back().second, region.second);
-        else
-          merged.push_back(region);
-      kind = merged;
-    }
-
-    // merged regions do not overlap, so only the last region that starts below the beat's end can hold it
-    auto inside = [&](unsigned kind, uint64_t lo, uint64_t hi) {
-      const auto& list = regions[kind];
-      auto it = std::upper_bound(list.begin(), list.end(), std::make_pair(hi, uint64_t(0)));
-      return it != list.begin() && std::prev(it)->second > lo;
-    };
-    unsigned stray = 0;
-    for (const AxiAccess& a : env.mem.log()) {
-      int kind = -1;
-      if (a.write)
-        kind = a.id == kRecordWrite ? records : a.id == kCombWrite ? combs
-             : (a.id == kResultWrite || a.id == kEncodeWrite) ? outputs : -1;
-      if (!a.write)
-        kind = a.id == kDescRead ? rings : (a.id == kDecMaskRead || a.id == kEncMaskRead) ? masks
-             : (a.id == kLlrRead || a.id == kPayloadRead) ? inputs : a.id == kCombRead ? combs
-             : a.id == kListRead ? lists : -1;
-      const uint64_t first = a.addr & ~uint64_t(15);
-      for (unsigned beat = 0; beat < a.beats; ++beat) {
-        const uint64_t lo = first + 16ull * beat;
-        if (kind >= 0 && inside(unsigned(kind), lo, lo + 16)) continue;
-        if (++stray <= 4)
-          fail("%s id %u at %llx, beat %u of %u at cycle %llu, touches no buffer of that client",
-               a.write ? "write" : "read", a.id, (unsigned long long)a.addr, beat, a.beats,
-               (unsigned long long)a.cycle);
-        break;
-      }
-    }
-    check(stray == 0, "%u bursts outside the buffers of their clients", stray);
   }
 
   void note_rings() {
