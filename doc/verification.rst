@@ -789,7 +789,7 @@ rules.
      - none
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
-17, 48 streams of 360 jobs, in 436 seconds with two processes, and all 48
+17, 48 streams of 360 jobs, in 480 seconds with two processes, and all 48
 passed. The counts below are their sums.
 
 .. list-table::
@@ -799,41 +799,41 @@ passed. The counts below are their sums.
    * - jobs and events
      - count
    * - decode jobs, combining jobs included
-     - 9,338
+     - 9,268
    * - decode jobs OK at L = 1, 2, 4 and 8
-     - 2,931, 823, 817, 850
+     - 2,866, 785, 821, 863
    * - adaptive jobs OK, and those retried
-     - 1,817, 1,101
+     - 1,852, 1,153
    * - OK decode jobs whose CRC failed
-     - 2,920
+     - 2,965
    * - encode jobs
-     - 9,151
+     - 9,297
    * - combining jobs, and those queued behind another on their buffer
-     - 2,710, 623
+     - 2,711, 626
    * - combining records with the sums written, undefined, untouched
-     - 2,108, 93, 379
+     - 2,150, 87, 357
    * - descriptors that failed validation
-     - 1,218
+     - 1,186
    * - error responses on a mask, input, input list, result, result list,
        combining read, combining list and combining write
-     - 112, 167, 148, 173, 137, 57, 36, 97
+     - 130, 179, 144, 172, 164, 42, 32, 90
    * - noiseless frames decoded exactly, codeword outputs re-encoded
-     - 774, 1,464
+     - 711, 1,508
    * - aborts, of which must abort, either (ABORTED, own status, lost to a
        reset), after write-back began, no effect
-     - 3,233, 1,212, 463 (258, 186, 19), 266, 1,185
+     - 3,317, 1,330, 462 (259, 184, 19), 247, 1,187
    * - STOP until IDLE, resets of the block alone, of block and memory,
        jobs lost to them
-     - 292, 48, 48, 733
+     - 271, 48, 48, 695
    * - failed descriptor reads, failed record writes
-     - 221, 200
+     - 209, 214
    * - cycles
-     - 18.8 million
+     - 18.0 million
 
 The decode core's own testbench finds the decode cycles of every job that
 does not wait for the selector equal to the bound. The default build of
 ``make test-data`` ran every data test in 146 seconds on a shared, loaded
-machine after its build. Its three random traffic tests take 42 seconds of
+machine after its build. Its three random traffic tests take about 40 seconds of
 one core when run alone.
 
 Proofs, coverage and mutants
