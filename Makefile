@@ -31,7 +31,7 @@ include coverage/coverage.mk
 
 ci:
 	@status=0; \
-	for target in lint test elab formal formal-sim mutants; do \
+	for target in lint test elab formal formal-sim coverage mutants; do \
 	  $(MAKE) --no-print-directory -k $$target || status=1; \
 	done; \
 	exit $$status

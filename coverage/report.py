@@ -9,6 +9,7 @@ import sys
 
 LIMIT = 90.0
 ARMS = {"if", "else", "elsif", "case"}
+CLOSING = re.compile(r"^\S+: (\d+) passed, (\d+) failed$", re.M)
 
 
 def read_points(path):
@@ -36,23 +37,89 @@ def span(text):
     return lines
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
+class Exclusion:
+    def __init__(self, where, name, first, last, reason):
+        self.where, self.name, self.first, self.last, self.reason = where, name, first, last, reason
+        self.points = self.hit = 0
+
+    def label(self):
+        return f"{self.name}:{self.first}-{self.last}"
+
+
+def find_text(lines, text, start=0):
+    # the file as one line with runs of blanks squeezed, and the file line of every character
+    joined, owner = "", []
+    for number, line in enumerate(lines, 1):
+        part = squeeze(line)
+        if not part:
+            continue
+        if joined:
+            joined += " "
+            owner.append(number)
+        joined += part
+        owner += [number] * len(part)
+    needle = squeeze(text)
+    found, offset = [], joined.find(needle)
+    while offset >= 0:
+        if owner[offset] >= start:
+            found.append((owner[offset], owner[offset + len(needle) - 1]))
+        offset = joined.find(needle, offset + 1)
+    return found
+
+
+# An entry names a file and a piece of its text, the excluded lines, then the reason. The text may
+# run over several lines, and "A" .. "B" names the lines from A to the first B after it. The
+# text is searched for in the current file, so that edits above an entry do not move it.
 def read_exclusions(path):
-    exclusions = []
+    exclusions, plan_waivers, errors = [], {}, []
+    pattern = re.compile(r'(\S+)\s+"([^"]+)"(?:\s*\.\.\s*"([^"]+)")?\s+(\S.*)$')
     with open(path, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
             if not line.strip() or line.startswith("#"):
                 continue
-            match = re.match(r"(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line.strip())
+            where = f"{path}:{number}"
+            match = pattern.match(line.strip())
             if not match:
-                sys.exit(f"{path}:{number}: expected FILE:LINE[-LINE] REASON")
-            first = int(match.group(2))
-            exclusions.append([match.group(1), first, int(match.group(3) or first), match.group(4), 0])
-    return exclusions
+                errors.append(f'{where}: expected FILE "TEXT" [.. "TEXT"] REASON or cover "POINT" REASON')
+                continue
+            name, first_text, last_text, reason = match.groups()
+            if name == "cover":
+                plan_waivers[first_text] = reason
+                continue
+            if not os.path.isfile(name):
+                errors.append(f"{where}: no file {name}")
+                continue
+            lines = open(name, encoding="utf-8").read().splitlines()
+            first = find_text(lines, first_text)
+            if len(first) != 1:
+                errors.append(f'{where}: "{first_text}" is found {len(first)} times in {name}, not once')
+                continue
+            last = find_text(lines, last_text, first[0][0]) if last_text else first
+            if not last:
+                errors.append(f'{where}: "{last_text}" is not found in {name} after line {first[0][0]}')
+                continue
+            exclusions.append(Exclusion(where, name, first[0][0], last[0][1], reason))
+    return exclusions, plan_waivers, errors
 
 
-def coverage_files(pattern):
+def coverage_files(folder):
     # the model folders hold a file list of the same extension
-    return sorted(path for path in glob.glob(pattern, recursive=True) if not path.endswith("__verFiles.dat"))
+    return sorted(path for path in glob.glob(f"{folder}/*.dat") if not path.endswith("__verFiles.dat"))
+
+
+def default_build_files(list_path):
+    files = []
+    for line in open(list_path, encoding="utf-8"):
+        item = line.split("//")[0].strip()
+        if item.startswith("-f "):
+            files += default_build_files(item[3:].strip())
+        elif item.endswith(".sv"):
+            files.append(os.path.normpath(item))
+    return files
 
 
 def unit(name):
@@ -72,25 +139,36 @@ def ranges(numbers):
         previous = number
 
 
+def percent(pair):
+    return 100.0 * pair[1] / pair[0] if pair[0] else 100.0
+
+
 def main():
-    build, exclusion_path, suites = sys.argv[1], sys.argv[2], sys.argv[3:]
+    build, exclusion_path, runs = sys.argv[1], sys.argv[2], sys.argv[3:]
     failed = passed = 0
 
-    # suites: closing lines of their runs, and their data
-    for suite in suites:
-        logs = sorted(glob.glob(f"{build}/{suite}/*/run.log"))
-        totals = [0, 0]
-        for log in logs:
-            closing = re.findall(r"^.*: (\d+) passed, (\d+) failed$", open(log, errors="replace").read(), re.M)
-            totals[0] += int(closing[-1][0]) if closing else 0
-            totals[1] += int(closing[-1][1]) if closing else 1
-        data = coverage_files(f"{build}/{suite}/**/*.dat")
-        print(f"suite {suite}: {len(logs)} runs, {totals[0]} tests passed, {totals[1]} failed, {len(data)} data files")
-        if not logs or not data:
-            print(f"  {suite} left no coverage data")
+    # every run: its log, its closing line and its own data
+    data = []
+    suites = collections.OrderedDict()
+    for run in runs:
+        folder = f"{build}/{run}"
+        suite = suites.setdefault(run.split("/")[0], [0, 0, 0, 0])
+        suite[0] += 1
+        found = coverage_files(folder)
+        data += found
+        suite[3] += len(found)
+        log = f"{folder}/run.log"
+        closing = CLOSING.findall(open(log, errors="replace").read()) if os.path.exists(log) else []
+        if closing:
+            suite[1] += int(closing[-1][0])
+            suite[2] += int(closing[-1][1])
+        if not closing or not found:
+            why = "no log" if not os.path.exists(log) else "no closing line" if not closing else "no coverage data"
+            print(f"run {run}: {why}, see {folder}")
             failed += 1
+    for name, (count, tests_passed, tests_failed, files) in suites.items():
+        print(f"suite {name}: {count} runs, {tests_passed} tests passed, {tests_failed} failed, {files} data files")
 
-    data = [path for suite in suites for path in coverage_files(f"{build}/{suite}/**/*.dat")]
     merged = f"{build}/merged.dat"
     if not data:
         print("coverage: 0 passed, 1 failed")
@@ -100,13 +178,16 @@ def main():
                    check=True, stdout=subprocess.DEVNULL)
     points = read_points(merged)
 
-    # exclusions by file and line
-    exclusions = read_exclusions(exclusion_path)
+    exclusions, plan_waivers, errors = read_exclusions(exclusion_path)
+    for error in errors:
+        print(error)
+        failed += 1
 
-    def excluded(name, line):
+    def excluded(name, line, count):
         for exclusion in exclusions:
-            if exclusion[0] == name and exclusion[1] <= line <= exclusion[2]:
-                exclusion[4] += 1
+            if exclusion.name == name and exclusion.first <= line <= exclusion.last:
+                exclusion.points += 1
+                exclusion.hit += count > 0
                 return True
         return False
 
@@ -120,9 +201,9 @@ def main():
             continue
         if kind == "line":
             for number in span(lines) or {line}:
-                if not excluded(name, number):
+                if not excluded(name, number, count):
                     line_hits[(name, number)] &= count > 0
-        if (kind == "branch" or comment in ARMS) and not excluded(name, line):
+        if (kind == "branch" or comment in ARMS) and not excluded(name, line, count):
             branches[unit(name)][0] += 1
             branches[unit(name)][1] += count > 0
             if not count:
@@ -137,9 +218,6 @@ def main():
             missed[name].add(number)
 
     # per unit and total
-    def percent(pair):
-        return 100.0 * pair[1] / pair[0] if pair[0] else 100.0
-
     print(f"{'unit':10} {'lines':>16} {'branches':>16}")
     total_lines, total_branches = [0, 0], [0, 0]
     for name in sorted(set(lines_by_unit) | set(branches)):
@@ -151,6 +229,12 @@ def main():
     print(f"{'total':10} {total_lines[1]:6}/{total_lines[0]:<6} {percent(total_lines):5.1f}% "
           f"{total_branches[1]:6}/{total_branches[0]:<6} {percent(total_branches):5.1f}%")
 
+    # files of the default build that no suite instrumented
+    measured = {name for name, *_ in points}
+    bare = [name for name in default_build_files("rtl/pcp.f") if name not in measured]
+    if bare:
+        print(f"files of the default build without coverage points (no statements): {' '.join(bare)}")
+
     # uncovered line ranges, largest first, into a file
     areas = [(last - first + 1, f"{name}:{first}-{last}") for name, numbers in missed.items()
              for first, last in ranges(numbers)]
@@ -160,10 +244,17 @@ def main():
         table.writelines(f"branch {where}\n" for where in sorted(missed_branches))
     print(f"uncovered lines and branches in {build}/uncovered.txt, annotated sources in {build}/annotated")
 
+    # an exclusion must name points, and none of them may be hit
     for exclusion in exclusions:
-        if not exclusion[4]:
-            print(f"exclusion {exclusion[0]}:{exclusion[1]}-{exclusion[2]} matches no point")
+        if not exclusion.points:
+            print(f"exclusion {exclusion.label()} ({exclusion.where}) matches no point")
             failed += 1
+        elif exclusion.hit:
+            print(f"exclusion {exclusion.label()} ({exclusion.where}): {exclusion.hit} of its "
+                  f"{exclusion.points} points are hit")
+            failed += 1
+    print(f"exclusions: {len(exclusions)}, "
+          f"{sum(exclusion.points for exclusion in exclusions)} points excluded")
 
     # design cover properties
     missed_covers = sorted(where for where, count in covers.items() if not count)
@@ -171,16 +262,29 @@ def main():
     for where in missed_covers:
         print(f"  not hit: {where}")
 
-    # the test plan cover points are counted by the data suite
-    plan = open(f"{build}/data/run/run.log", errors="replace").read() if os.path.exists(
-        f"{build}/data/run/run.log") else ""
+    # the test plan cover points are counted by the data suite, which lists those it missed
+    plan = open(f"{build}/data/default/run.log", errors="replace").read() if os.path.exists(
+        f"{build}/data/default/run.log") else ""
     plan_line = re.findall(r"^cover: (\d+) of (\d+) points hit$", plan, re.M)
-    print(f"test plan cover points: {plan_line[-1][0]} of {plan_line[-1][1]} hit" if plan_line
-          else "test plan cover points: not counted")
+    plan_missed = sorted(set(re.findall(r"^      (\S.*)$", plan.split("cover points missed:")[-1], re.M))) if (
+        "cover points missed:" in plan) else []
+    plan_ok = bool(plan_line) and int(plan_line[-1][0]) + len(plan_missed) == int(plan_line[-1][1])
+    if plan_line:
+        print(f"test plan cover points: {plan_line[-1][0]} of {plan_line[-1][1]} hit")
+    else:
+        print("test plan cover points: not counted")
+    for point in plan_missed:
+        if point in plan_waivers:
+            print(f"  not hit, waived: {point} ({plan_waivers[point]})")
+        else:
+            print(f"  not hit: {point}")
+            plan_ok = False
+    for point in sorted(set(plan_waivers) - set(plan_missed)):
+        print(f"  waiver of a point that was hit or does not exist: {point}")
+        plan_ok = False
 
     checks = [("lines", percent(total_lines) >= LIMIT), ("branches", percent(total_branches) >= LIMIT),
-              ("cover properties", bool(covers) and not missed_covers),
-              ("test plan cover points", bool(plan_line) and plan_line[-1][0] == plan_line[-1][1])]
+              ("cover properties", bool(covers) and not missed_covers), ("test plan cover points", plan_ok)]
     for name, ok in checks:
         passed += ok
         failed += not ok

@@ -115,7 +115,7 @@ struct Options {
   bool verbose = false;
   bool fail_fast = false;
   std::vector<std::string> verilator_args;
-  std::string coverage_dir = ".";
+  std::string coverage_dir;
 };
 
 inline Options& options() {
@@ -151,9 +151,12 @@ class Tb {
     top_->final();
     drain_errors();
 #if VM_COVERAGE
+    // a run without +coverage_dir keeps no data, so that make test leaves nothing in the working folder
     static unsigned instance = 0;
-    std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
-    context_->coveragep()->write(path.c_str());
+    if (!options().coverage_dir.empty()) {
+      std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
+      context_->coveragep()->write(path.c_str());
+    }
 #endif
   }
 

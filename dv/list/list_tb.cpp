@@ -16,6 +16,9 @@
 #include "pcp_model.h"
 #include "port_bits.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef PCP_N_MAX_LOG2
 #define PCP_N_MAX_LOG2 15
@@ -726,6 +729,9 @@ int main(int argc, char** argv) {
   std::printf("list: %" PRIu64 " cycles, %" PRIu64 " list phases, %" PRIu64 " state checks, %" PRIu64
               " order checks, %" PRIu64 " flip position rows\n",
               counts.cycles, counts.phases, counts.states, counts.orders, counts.flip_slots);
+#if VM_COVERAGE
+  Verilated::threadContextp()->coveragep()->write("coverage.dat");
+#endif
   std::printf("list: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

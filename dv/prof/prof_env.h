@@ -242,8 +242,10 @@ class ProfEnv {
     top_->final();
 #if VM_COVERAGE
     static unsigned instance = 0;
-    const std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
-    ctx_->coveragep()->write(path.c_str());
+    if (!options().coverage_dir.empty()) {
+      const std::string path = options().coverage_dir + "/" + test_state().name + "_" + std::to_string(instance++) + ".dat";
+      ctx_->coveragep()->write(path.c_str());
+    }
 #endif
   }
 
