@@ -42,9 +42,10 @@ def squeeze(text):
 
 
 class Exclusion:
-    def __init__(self, where, name, first, last, reason):
+    def __init__(self, where, name, first, last, kinds, reason):
         self.where, self.name, self.first, self.last, self.reason = where, name, first, last, reason
-        self.points = self.hit = 0
+        self.kinds = set(kinds.split(",")) if kinds else set()
+        self.points, self.hit = set(), set()
 
     def label(self):
         return f"{self.name}:{self.first}-{self.last}"
@@ -73,10 +74,11 @@ def find_text(lines, text, start=0):
 
 # An entry names a file and a piece of its text, the excluded lines, then the reason. The text may
 # run over several lines, and "A" .. "B" names the lines from A to the first B after it. The
-# text is searched for in the current file, so that edits above an entry do not move it.
+# text is searched for in the current file, so that edits above an entry do not move it. A list
+# of point kinds in brackets, such as [case,if], limits the entry to points of those kinds.
 def read_exclusions(path):
     exclusions, plan_waivers, errors = [], {}, []
-    pattern = re.compile(r'(\S+)\s+"([^"]+)"(?:\s*\.\.\s*"([^"]+)")?\s+(\S.*)$')
+    pattern = re.compile(r'(\S+)\s+"([^"]+)"(?:\s*\.\.\s*"([^"]+)")?(?:\s+\[([\w,]+)\])?\s+(\S.*)$')
     with open(path, encoding="utf-8") as table:
         for number, line in enumerate(table, 1):
             if not line.strip() or line.startswith("#"):
@@ -84,9 +86,9 @@ def read_exclusions(path):
             where = f"{path}:{number}"
             match = pattern.match(line.strip())
             if not match:
-                errors.append(f'{where}: expected FILE "TEXT" [.. "TEXT"] REASON or cover "POINT" REASON')
+                errors.append(f'{where}: expected FILE "TEXT" [.. "TEXT"] [KINDS] REASON or cover "POINT" REASON')
                 continue
-            name, first_text, last_text, reason = match.groups()
+            name, first_text, last_text, kinds, reason = match.groups()
             if name == "cover":
                 plan_waivers[first_text] = reason
                 continue
@@ -102,7 +104,7 @@ def read_exclusions(path):
             if not last:
                 errors.append(f'{where}: "{last_text}" is not found in {name} after line {first[0][0]}')
                 continue
-            exclusions.append(Exclusion(where, name, first[0][0], last[0][1], reason))
+            exclusions.append(Exclusion(where, name, first[0][0], last[0][1], kinds, reason))
     return exclusions, plan_waivers, errors
 
 
@@ -183,11 +185,14 @@ def main():
         print(error)
         failed += 1
 
-    def excluded(name, line, count):
+    def excluded(key, line, count):
+        name, comment = key[0], key[4]
         for exclusion in exclusions:
-            if exclusion.name == name and exclusion.first <= line <= exclusion.last:
-                exclusion.points += 1
-                exclusion.hit += count > 0
+            if exclusion.name == name and exclusion.first <= line <= exclusion.last and (
+                    not exclusion.kinds or comment in exclusion.kinds):
+                exclusion.points.add(key)
+                if count:
+                    exclusion.hit.add(key)
                 return True
         return False
 
@@ -195,15 +200,16 @@ def main():
     branches = collections.defaultdict(lambda: [0, 0])
     covers = {}
     missed_branches = []
-    for (name, line, _, kind, comment, lines), count in points.items():
+    for key, count in points.items():
+        name, line, _, kind, comment, lines = key
         if kind == "user":
             covers[f"{name}:{line}"] = covers.get(f"{name}:{line}", 0) + count
             continue
         if kind == "line":
             for number in span(lines) or {line}:
-                if not excluded(name, number, count):
+                if not excluded(key, number, count):
                     line_hits[(name, number)] &= count > 0
-        if (kind == "branch" or comment in ARMS) and not excluded(name, line, count):
+        if (kind == "branch" or comment in ARMS) and not excluded(key, line, count):
             branches[unit(name)][0] += 1
             branches[unit(name)][1] += count > 0
             if not count:
@@ -250,11 +256,11 @@ def main():
             print(f"exclusion {exclusion.label()} ({exclusion.where}) matches no point")
             failed += 1
         elif exclusion.hit:
-            print(f"exclusion {exclusion.label()} ({exclusion.where}): {exclusion.hit} of its "
-                  f"{exclusion.points} points are hit")
+            print(f"exclusion {exclusion.label()} ({exclusion.where}): {len(exclusion.hit)} of its "
+                  f"{len(exclusion.points)} points are hit")
             failed += 1
     print(f"exclusions: {len(exclusions)}, "
-          f"{sum(exclusion.points for exclusion in exclusions)} points excluded")
+          f"{sum(len(exclusion.points) for exclusion in exclusions)} points excluded")
 
     # design cover properties
     missed_covers = sorted(where for where, count in covers.items() if not count)

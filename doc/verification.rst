@@ -700,9 +700,62 @@ Every proof is a full proof, and each has a cover run that shows its
 constraints still reach the interesting cases. ``make formal-sim`` runs the
 same properties as concurrent assertions under random stimulus.
 
-``make coverage`` builds the Verilator suites with line and branch coverage
-and reports the RTL alone, per unit and in total, with the exclusions of
-``coverage/exclusions.txt``.
+Coverage
+~~~~~~~~
+
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator and, in the same run, counts the design's cover properties and the
+test plan's cover points. The top-level models of ``make test`` are built
+with coverage, so after ``make test`` the target builds only the unit models
+below and runs every suite again with its data written to
+``build/coverage``. Each run has a folder of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - model and tests
+   * - ``top/default``, ``top/nolist``, ``top/nocombine``
+     - the top-level testbench, every test on the default build and the
+       build-dependent tests of make test on the SC-only and no-combining
+       builds
+   * - ``data/default``
+     - the whole data suite, ``cover_points`` last
+   * - ``data/pnr``
+     - the list tests of make test on the layout configuration
+   * - ``data/nolist``, ``data/nocombine``
+     - the list and adaptive tests, and the combining tests, with one
+       traffic seed each, on the reduced top-level models
+   * - ``core``, ``enc``, ``list``
+     - the decode core, encoder and list manager testbenches at the default
+       and the layout geometry
+   * - ``prof``, ``dma``
+     - the profile compiler and DMA testbenches, which make test compiles
+       with the simulator, compiled with Verilator on the default and layout
+       parameters and on the default and no-combining builds
+
+A line is hit when a line point that spans it has a count above zero in any
+run. The branches are the arms of every ``if``, ``else if``, ``else`` and
+case item, and both outcomes of every ``if`` and conditional operator.
+Points of the same line in different builds are added, so code that only the
+SC-only or no-combining build elaborates is counted from the runs of those
+builds. Continuous assignments carry no point.
+
+The target fails when lines or branches fall below 90 % in total, when a
+cover property or a test plan cover point is never hit, or when a run leaves
+no log, no closing line or no coverage data. A test plan cover point that
+cannot be hit is listed in ``coverage/exclusions.txt`` as ``cover "POINT"
+REASON``. Every other entry there names a file and a piece of its text,
+``FILE "TEXT" REASON``, or a span of lines, ``FILE "FIRST" .. "LAST"
+REASON``, with blanks squeezed and line ends read as blanks. The text must
+occur exactly once, so an edit above an entry does not move it, and the
+target fails when an entry matches no point or when any point under it is
+hit.
+
+The report prints the figures per unit and in total. It writes the uncovered
+lines and branches to ``build/coverage/uncovered.txt`` and the annotated
+sources to ``build/coverage/annotated``.
 
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
 to a copy of the repository and runs the suite named in its row, which must
