@@ -17,8 +17,9 @@ $(COV_TOP_BINS) $(COV_DATA_BINS): $(COV_STAMP)
 
 # Every run writes run.log and its .dat files into a folder of its own. The report fails a run
 # that left no log, no closing line or no data.
-COV_RUNS := $(BUILDS:%=top/%) data/default data/pnr $(DATA_REDUCED:%=data/%) core/default core/pnr \
-  $(ENC_CONFIGS:%=enc/%) prof/vl-default prof/vl-pnr dma/default dma/nocombine list/default list/pnr
+# the two longest runs come first
+COV_RUNS := top/default data/default $(filter-out default,$(BUILDS:%=top/%)) data/pnr $(DATA_REDUCED:%=data/%) \
+  core/default core/pnr $(ENC_CONFIGS:%=enc/%) prof/vl-default prof/vl-pnr dma/default dma/nocombine list/default list/pnr
 
 .PHONY: coverage coverage-runs $(COV_RUNS:%=coverage-%)
 
@@ -38,10 +39,17 @@ cov_model = mkdir -p $(COV_BUILD)/$(1) && \
   { $(MAKE) --no-print-directory $(2) $(3) > $(COV_BUILD)/$(1)/build.log 2>&1 || \
     { cp $(COV_BUILD)/$(1)/build.log $(COV_BUILD)/$(1)/run.log; false; }; }
 
-# top level: every test on the default build, the build-dependent tests on the reduced builds
+# Top level: every test on the default build, the build-dependent tests on the reduced builds.
+# make test-top runs the same tests and leaves its data beside the model, so a run of it that is
+# newer than the model is taken as it is.
 $(BUILDS:%=coverage-top/%): coverage-top/%: $(TOP_BUILD)/%/Vpcp_top
-	@$(call cov_run,top/$*,.,$(CURDIR)/$< +seed=$(TOP_SEED) +coverage_dir=$(CURDIR)/$(COV_BUILD)/top/$* \
-	  $(if $(filter default,$*),,$(TOP_REDUCED_TESTS)))
+	@if [ $(TOP_BUILD)/$*/run.log -nt $< ] && grep -qE '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$*/run.log; then \
+	  mkdir -p $(COV_BUILD)/top/$* && cp $(TOP_BUILD)/$*/run.log $(COV_BUILD)/top/$*/ && \
+	  find $(TOP_BUILD)/$* -maxdepth 1 -name '*.dat' -newer $< -exec ln -f {} $(COV_BUILD)/top/$*/ \; ; \
+	else \
+	  $(call cov_run,top/$*,.,$(CURDIR)/$< +seed=$(TOP_SEED) +coverage_dir=$(CURDIR)/$(COV_BUILD)/top/$* \
+	    $(if $(filter default,$*),,$(TOP_REDUCED_TESTS))); \
+	fi
 
 coverage-data/default: $(DATA_BUILD)/vl/Vpcp_top
 	@$(call cov_run,data/default,.,env PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(COV_BUILD)/data/default \

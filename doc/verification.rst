@@ -707,8 +707,10 @@ Coverage
 Verilator and, in the same run, counts the design's cover properties and the
 test plan's cover points. The top-level models of ``make test`` are built
 with coverage, so after ``make test`` the target builds only the unit models
-below and runs every suite again with its data written to
-``build/coverage``. Each run has a folder of its own.
+below. The top-level testbench leaves its data beside its model in
+``make test``, and a run of it that is newer than the model is taken as it
+is. Every other suite runs again with its data written to
+``build/coverage``, where each run has a folder of its own.
 
 .. list-table::
    :header-rows: 1
