@@ -9,7 +9,7 @@ import sys
 
 LIMIT = 90.0
 ARMS = {"if", "else", "elsif", "case"}
-CLOSING = re.compile(r"^\S+: (\d+) passed, (\d+) failed$", re.M)
+CLOSING = re.compile(r"^.*: (\d+) passed, (\d+) failed$", re.M)
 
 
 def read_points(path):

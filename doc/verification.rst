@@ -564,7 +564,9 @@ Cover points
 ~~~~~~~~~~~~
 
 A cover point is counted when the model predicts the case and the block's
-record agrees.
+record agrees. The 91 points below are counted by the ``cover_points`` test
+at the end of the data suite, and ``make coverage`` reads its count from the
+suite's run on the default build.
 
 .. list-table::
    :header-rows: 1
