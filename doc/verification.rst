@@ -761,6 +761,53 @@ The report prints the figures per unit and in total. It writes the uncovered
 lines and branches to ``build/coverage/uncovered.txt`` and the annotated
 sources to ``build/coverage/annotated``.
 
+In the last run of ``make coverage``, on seed 1 after the merge of the
+interrupt and queue changes, every cover property (32) and every test plan
+cover point (91) was hit, with the 20 exclusions of
+``coverage/exclusions.txt`` (97.0 % of lines and 95.2 % of branches without
+them). The default top-level suite ran as three processes for that run, and
+its test ``irq_change_while_pending`` failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - common
+     - 69 of 69 (100.0 %)
+     - 45 of 45 (100.0 %)
+   * - core
+     - 825 of 825 (100.0 %)
+     - 519 of 530 (97.9 %)
+   * - dma
+     - 192 of 192 (100.0 %)
+     - 165 of 165 (100.0 %)
+   * - enc
+     - 227 of 227 (100.0 %)
+     - 273 of 273 (100.0 %)
+   * - fe
+     - 65 of 67 (97.0 %)
+     - 122 of 128 (95.3 %)
+   * - prof
+     - 161 of 163 (98.8 %)
+     - 184 of 187 (98.4 %)
+   * - regs
+     - 209 of 209 (100.0 %)
+     - 167 of 169 (98.8 %)
+   * - select
+     - 173 of 173 (100.0 %)
+     - 151 of 154 (98.1 %)
+   * - total
+     - 1,921 of 1,925 (99.8 %)
+     - 1,626 of 1,651 (98.5 %)
+
+The lines missed are the abort of a combining job that waits for an earlier
+write-back (``pcp_llr_fe``) and one arm of the profile walker. Among the
+branches missed are the front end's load states with their streams already
+ended, the combining write-back waiting for its request to be taken, and the
+completion record beats held by the DMA.
+
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
 to a copy of the repository and runs the suite named in its row, which must
 fail with its closing line printed. The top-level suites stop at their first
