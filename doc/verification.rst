@@ -667,7 +667,9 @@ Cover points
 ~~~~~~~~~~~~
 
 A cover point is counted when the model predicts the case and the block's
-record agrees.
+record agrees. The 91 points below are counted by the ``cover_points`` test
+at the end of the data suite, and ``make coverage`` reads its count from the
+suite's run on the default build.
 
 .. list-table::
    :header-rows: 1
@@ -977,9 +979,111 @@ are those of ``make formal`` with ``FORMAL_JOBS=2``.
      - k-induction, 4
      - 1 s
 
-``make coverage`` builds the Verilator suites with line and branch coverage
-and reports the RTL alone, per unit and in total, with the exclusions of
-``coverage/exclusions.txt``.
+Coverage
+~~~~~~~~
+
+``make coverage`` measures line and branch coverage of the RTL under
+Verilator and, in the same run, counts the design's cover properties and the
+test plan's cover points. The top-level models of ``make test`` are built
+with coverage, so after ``make test`` the target builds only the unit models
+below. The top-level testbench leaves its data beside its model in
+``make test``, and a run of it that is newer than the model is taken as it
+is. Every other suite runs again with its data written to
+``build/coverage``, where each run has a folder of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - run
+     - model and tests
+   * - ``top/default``, ``top/nolist``, ``top/nocombine``
+     - the top-level testbench, every test on the default build and the
+       build-dependent tests of make test on the SC-only and no-combining
+       builds
+   * - ``data/default``
+     - the whole data suite, ``cover_points`` last
+   * - ``data/pnr``
+     - the list tests of make test on the layout configuration
+   * - ``data/nolist``, ``data/nocombine``
+     - the list and adaptive tests, and the combining tests, with one
+       traffic seed each, on the reduced top-level models
+   * - ``core``, ``enc``, ``list``
+     - the decode core, encoder and list manager testbenches at the default
+       and the layout geometry
+   * - ``prof``, ``dma``
+     - the profile compiler and DMA testbenches, which make test compiles
+       with the simulator, compiled with Verilator on the default and layout
+       parameters and on the default and no-combining builds
+
+A line is hit when a line point that spans it has a count above zero in any
+run. The branches are the arms of every ``if``, ``else if``, ``else`` and
+case item, and both outcomes of every ``if`` and conditional operator.
+Points of the same line in different builds are added, so code that only the
+SC-only or no-combining build elaborates is counted from the runs of those
+builds. Continuous assignments carry no point.
+
+The target fails when lines or branches fall below 90 % in total, when a
+cover property or a test plan cover point is never hit, or when a run leaves
+no log, no closing line or no coverage data. A test plan cover point that
+cannot be hit is listed in ``coverage/exclusions.txt`` as ``cover "POINT"
+REASON``. Every other entry there names a file and a piece of its text,
+``FILE "TEXT" REASON``, or a span of lines, ``FILE "FIRST" .. "LAST"
+REASON``, with blanks squeezed and line ends read as blanks. The text must
+occur exactly once, so an edit above an entry does not move it, and the
+target fails when an entry matches no point or when any point under it is
+hit.
+
+The report prints the figures per unit and in total. It writes the uncovered
+lines and branches to ``build/coverage/uncovered.txt`` and the annotated
+sources to ``build/coverage/annotated``.
+
+In the last run of ``make coverage``, on seed 1 after the merge of the
+interrupt and queue changes, every cover property (32) and every test plan
+cover point (91) was hit, with the 20 exclusions of
+``coverage/exclusions.txt`` (97.0 % of lines and 95.2 % of branches without
+them). The default top-level suite ran as three processes for that run, and
+its test ``irq_change_while_pending`` failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - common
+     - 69 of 69 (100.0 %)
+     - 45 of 45 (100.0 %)
+   * - core
+     - 825 of 825 (100.0 %)
+     - 519 of 530 (97.9 %)
+   * - dma
+     - 192 of 192 (100.0 %)
+     - 165 of 165 (100.0 %)
+   * - enc
+     - 227 of 227 (100.0 %)
+     - 273 of 273 (100.0 %)
+   * - fe
+     - 65 of 67 (97.0 %)
+     - 122 of 128 (95.3 %)
+   * - prof
+     - 161 of 163 (98.8 %)
+     - 184 of 187 (98.4 %)
+   * - regs
+     - 209 of 209 (100.0 %)
+     - 167 of 169 (98.8 %)
+   * - select
+     - 173 of 173 (100.0 %)
+     - 151 of 154 (98.1 %)
+   * - total
+     - 1,921 of 1,925 (99.8 %)
+     - 1,626 of 1,651 (98.5 %)
+
+The lines missed are the abort of a combining job that waits for an earlier
+write-back (``pcp_llr_fe``) and one arm of the profile walker. Among the
+branches missed are the front end's load states with their streams already
+ended, the combining write-back waiting for its request to be taken, and the
+completion record beats held by the DMA.
 
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
 to a copy of the repository and runs the suite named in its row, which must
