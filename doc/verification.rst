@@ -517,6 +517,33 @@ backpressure on every channel, and reordering and interleaving across IDs.
        (DMA_ERROR or SG_ERROR, COMB_UNDEFINED, the pieces behind that entry
        untouched); each is followed by an exact job on the same buffer
        (DR-23)
+   * - ``cover_hole_comb_wait_abort``
+     - job A combines into B with its write responses held, and job B2
+       combines into B behind it, so B2 waits (DR-7, DR-13); B2 is aborted
+       0 to 600 cycles into the wait, in half the runs with a third job on
+       B queued and aborted as well; no LLR or combining read of the
+       waiting jobs, every aborted job ABORTED with neither combining flag,
+       A OK with ``COMB_WRITTEN``, B holding A's sums, and each resubmission
+       added once
+   * - ``cover_hole_comb_read_end_abort``
+     - the same two jobs with A's responses released after 200 cycles and
+       the fast memory, so that every run repeats the timing of a
+       calibration run; the abort of B2 is swept one cycle at a time from
+       30 cycles before to 10 cycles after the end of B2's reads, ABORTED
+       leaving A's sums and OK leaving B2's, and both outcomes must occur
+   * - ``cover_hole_comb_wb_backpressure``
+     - four rounds of two combining jobs on two N = 1,024 buffers among
+       N = 4,096 decodes with ``OUT_CODEWORD`` and N = 4,096 encodes, with
+       AWREADY, WREADY or both held low in stretches of 40 to 600 cycles;
+       every result and buffer exact, every combining record with
+       ``COMB_WRITTEN``, and at least 100 cycles of AW and of W
+       backpressure on the write-back bursts (ID 1)
+   * - ``cover_hole_cpl_backpressure``
+     - 144 jobs of N = 32, two decodes to each encode, in batches of 12
+       behind one doorbell, with AWREADY and WREADY held low in stretches
+       of 1 to 64 cycles; every record exact in the ring, CPL_PROD equal to
+       the job count, and at least 200 cycles with a W beat of a
+       completion record held
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 
