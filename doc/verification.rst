@@ -533,17 +533,19 @@ backpressure on every channel, and reordering and interleaving across IDs.
        leaving A's sums and OK leaving B2's, and both outcomes must occur
    * - ``cover_hole_comb_wb_backpressure``
      - four rounds of two combining jobs on two N = 1,024 buffers among
-       N = 4,096 decodes with ``OUT_CODEWORD`` and N = 4,096 encodes, with
-       AWREADY, WREADY or both held low in stretches of 40 to 600 cycles;
-       every result and buffer exact, every combining record with
-       ``COMB_WRITTEN``, and at least 100 cycles of AW and of W
-       backpressure on the write-back bursts (ID 1)
+       N = 4,096 decodes with ``OUT_CODEWORD`` and two N = 4,096 encodes,
+       with AWREADY, WREADY or both held low in stretches of 40 to 600
+       cycles, and both held for such a stretch whenever a write-back
+       address (ID 1) would meet a free AW channel; every result and buffer
+       exact, every combining record with ``COMB_WRITTEN``, and at least
+       100 cycles of AW and of W backpressure on the write-back bursts
    * - ``cover_hole_cpl_backpressure``
-     - 144 jobs of N = 32, two decodes to each encode, in batches of 12
-       behind one doorbell, with AWREADY and WREADY held low in stretches
-       of 1 to 64 cycles; every record exact in the ring, CPL_PROD equal to
-       the job count, and at least 200 cycles with a W beat of a
-       completion record held
+     - 144 jobs in batches of 12 behind one doorbell, each batch seven
+       N = 32 decodes, four N = 32 encodes and one N = 4,096 encode, with
+       AWREADY and WREADY held low in stretches of 1 to 64 cycles, or of
+       100 to 1,500 cycles in every other batch; every record exact in the
+       ring, CPL_PROD equal to the job count, and at least 200 cycles with
+       a W beat of a completion record held
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 

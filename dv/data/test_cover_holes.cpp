@@ -204,19 +204,27 @@ struct WriteStalls {
   }
 };
 
-// write-channel readiness that changes in stretches: both channels free, W or AW held low, or both
+// write-channel readiness that changes in stretches: both channels free, W or AW held low, or both;
+// with held_on set, a write address of that ID that meets a free AW channel starts a stretch with both held
 struct WriteThrottle {
   uint64_t until = 0;
-  unsigned longest = 0;
+  unsigned shortest = 1;
+  unsigned longest = 1;
+  int held_on = -1;
+  bool aw_held = false;
 
-  WriteThrottle(DataEnv& env, unsigned shortest, unsigned longest_stretch, unsigned hold_pct) : longest(longest_stretch) {
-    env.tb.on_before_edge([this, &env, shortest, hold_pct] {
-      if (env.tb.cycle() < until) return;
+  WriteThrottle(DataEnv& env, unsigned shortest_stretch, unsigned longest_stretch, unsigned hold_pct)
+      : shortest(shortest_stretch), longest(longest_stretch) {
+    env.tb.on_before_edge([this, &env, hold_pct] {
+      Top* top = env.top();
+      const bool caught = held_on >= 0 && !aw_held && top->m_axi_awvalid_o && int(top->m_axi_awid_o) == held_on;
+      if (env.tb.cycle() < until && !caught) return;
       until = env.tb.cycle() + shortest + env.rng() % (longest - shortest + 1);
-      const bool held = unsigned(env.rng() % 100) < hold_pct;
-      const unsigned which = unsigned(env.rng() % 3);
+      const bool held = caught || unsigned(env.rng() % 100) < hold_pct;
+      const unsigned which = caught ? 2 : unsigned(env.rng() % 3);
+      aw_held = held && which != 0;
       env.mem.config().w_ready_pct = held && which != 1 ? 0 : 60;
-      env.mem.config().aw_ready_pct = held && which != 0 ? 0 : 60;
+      env.mem.config().aw_ready_pct = aw_held ? 0 : 60;
     });
   }
 };
@@ -253,6 +261,7 @@ struct ReadEnds {
 PCP_TEST(cover_hole_comb_wait_abort) {
   require_combining();
   const unsigned waits[] = {0, 1, 2, 3, 5, 8, 13, 40, 150, 600};
+  uint64_t cycles = 0;
   for (unsigned run = 0; run < 10; ++run) {
     const unsigned wait = waits[run];
     const bool third = run % 2 == 1;
@@ -310,8 +319,10 @@ PCP_TEST(cover_hole_comb_wait_abort) {
     check(buffer.expected != a_sums, "the resubmission changes no sum, so the check shows nothing");
     check_comb_flags(record_of(env, again), true, "resubmitted job B2");
     check_buffer(env, buffer, "buffer after the resubmission");
+    cycles += env.tb.cycle();
   }
   test_state().context.clear();
+  note("%llu cycles over every run", (unsigned long long)cycles);
 }
 
 // the abort of a combining job swept one cycle at a time over the end of its reads, after it
@@ -321,6 +332,7 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
   require_combining();
   struct Outcome {
     uint64_t read_end = 0;
+    uint64_t cycles = 0;
     uint8_t status = ST_OK;
   };
   auto run = [](int offset, bool abort) {
@@ -367,6 +379,7 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
     } else {
       check_buffer(env, buffer, std::string(status_name(record.status)) + " job B2");
     }
+    outcome.cycles = env.tb.cycle();
     return outcome;
   };
 
@@ -375,6 +388,7 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
   PCP_CHECK_EQ(calibration.status, ST_OK, "job B2 without an abort");
   note("job B2's reads end %llu cycles after the release", (unsigned long long)calibration.read_end);
   unsigned aborted = 0, completed = 0;
+  uint64_t cycles = calibration.cycles;
   const int end = int(calibration.read_end);
   for (int offset = std::max(0, end - 30); offset <= end + 10; ++offset) {
     char context[64];
@@ -383,9 +397,10 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
     const Outcome outcome = run(offset, true);
     aborted += outcome.status == ST_ABORTED;
     completed += outcome.status == ST_OK;
+    cycles += outcome.cycles;
   }
   test_state().context.clear();
-  note("%u aborted, %u completed", aborted, completed);
+  note("%u aborted, %u completed, %llu cycles over every run", aborted, completed, (unsigned long long)cycles);
   check(aborted > 0 && completed > 0, "%u runs aborted and %u completed, so the sweep misses the end of the reads",
         aborted, completed);
 }
@@ -397,6 +412,7 @@ PCP_TEST(cover_hole_comb_wb_backpressure) {
   DataEnv env(AxiMemConfig::stress(), 200000);
   WriteStalls stalls(env);
   WriteThrottle throttle(env, 40, 600, 60);
+  throttle.held_on = kCombWriteId;
   env.power_on();
   env.start(4, 4, 5);
   const SentFrame comb = make_frame(env, 10, 500, 16);
@@ -411,6 +427,7 @@ PCP_TEST(cover_hole_comb_wb_backpressure) {
     submit(env, comb, transmission(env, comb, 1.0), &first, false);
     env.encode(enc_frozen, enc_desc, random_bits(enc_desc.k - enc_desc.crc_len, env.rng), false, "encode");
     submit(env, comb, transmission(env, comb, 1.0), round % 2 ? &second : &first, false);
+    env.encode(enc_frozen, enc_desc, random_bits(enc_desc.k - enc_desc.crc_len, env.rng), false, "encode");
     combining += 2;
     env.doorbell(true);
     env.doorbell(false);
@@ -421,6 +438,7 @@ PCP_TEST(cover_hole_comb_wb_backpressure) {
   unsigned written = 0;
   for (const CplRecord& r : env.records) written += r.c.type == 0 && (r.c.flags & PCP_CPL_FLAG_COMB_WRITTEN);
   PCP_CHECK_EQ(written, combining, "records with COMB_WRITTEN");
+  note("%llu cycles", (unsigned long long)env.tb.cycle());
   note("combining write stalls: %u AW cycles, %u W cycles", stalls.aw_stalls[kCombWriteId],
        stalls.w_stalls[kCombWriteId]);
   check(stalls.aw_stalls[kCombWriteId] >= 100 && stalls.w_stalls[kCombWriteId] >= 100,
@@ -442,9 +460,15 @@ PCP_TEST(cover_hole_cpl_backpressure) {
   const Descriptor dec_desc = code_desc(5, 16, 32, 6);
   const Descriptor enc_desc = code_desc(5, 20, 32, 8);
   unsigned jobs = 0;
+  const std::vector<uint8_t> long_frozen = rate_matched_mask(12, 3000, 4096, false, 2.0);
+  const Descriptor long_desc = code_desc(12, 3000, 4096, 16);
   for (unsigned batch = 0; batch < 12; ++batch) {
+    throttle.shortest = batch % 2 ? 100 : 1;
+    throttle.longest = batch % 2 ? 1500 : 64;
     for (unsigned i = 0; i < 12; ++i, ++jobs) {
-      if (i % 3 == 2)
+      if (i == 1)
+        env.encode(long_frozen, long_desc, random_bits(long_desc.k - long_desc.crc_len, env.rng), false, "long encode");
+      else if (i % 3 == 2)
         env.encode(frozen, enc_desc, random_bits(enc_desc.k - enc_desc.crc_len, env.rng), false, "short encode");
       else
         decode_frame(env, frozen, dec_desc, 3.0, "short decode", false);
@@ -456,6 +480,7 @@ PCP_TEST(cover_hole_cpl_backpressure) {
   PCP_CHECK_EQ(env.records.size(), jobs, "completion records");
   PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), jobs & 0xFFFF, "CPL_PROD after every job");
   PCP_CHECK_EQ(env.cpl.cons, uint16_t(jobs), "records read from the ring");
-  note("%u record bursts, %u W cycles held on a record beat", stalls.ring_bursts, stalls.ring_w_stalls);
+  note("%u record bursts, %u W cycles held on a record beat, %llu cycles", stalls.ring_bursts, stalls.ring_w_stalls,
+       (unsigned long long)env.tb.cycle());
   check(stalls.ring_w_stalls >= 200, "record beats were held back for %u cycles, fewer than 200", stalls.ring_w_stalls);
 }
