@@ -90,6 +90,7 @@ test:
 	fi; \
 	for name in $(TESTS:test-%=%); do \
 	  rc=$$(cat $(TEST_LOG)/$$name.rc 2>/dev/null || echo missing); \
+	  echo "$$name: ran $$(cat $(TEST_LOG)/$$name.time 2>/dev/null || echo '?') s"; \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(TEST_LOG)/$$name.log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
 	    echo "$$name: no closing line (exit status $$rc)"; \
@@ -108,8 +109,11 @@ test:
 	[ $$failed -eq 0 ]
 
 $(TEST_LOG)/%.rc: FORCE
-	@if timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$* > $(TEST_LOG)/$*.log 2>&1; \
-	then echo 0 > $@; else echo $$? > $@; fi
+	@start=$$(date +%s); \
+	if timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$* > $(TEST_LOG)/$*.log 2>&1; \
+	then rc=0; else rc=$$?; fi; \
+	echo $$(( $$(date +%s) - start )) > $(TEST_LOG)/$*.time; \
+	echo $$rc > $@
 	@cat $(TEST_LOG)/$*.log
 
 # elab, synth, pnr and the gate-level recipes are in tools/synth.mk

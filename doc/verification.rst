@@ -705,10 +705,17 @@ and reports the RTL alone, per unit and in total, with the exclusions of
 ``coverage/exclusions.txt``.
 
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
-to a copy of the repository and runs the suite named in its row, which must
-fail with its closing line printed. The top-level suites stop at their first
-failing test in these runs. A suite that passed in ``make test`` after the
-last change to the tree counts as the baseline run of its mutants.
+to a copy of the repository and runs the test named in its row, which must
+fail with its closing line printed. A row names a suite, and for the suites
+whose harness runs tests by name (``test-data``, ``test-top``, ``test-dma``
+and ``test-prof``) also the cases that kill the fault and a cycle limit for
+each case (``test-data:decode_small:400000``). Such a run builds only the
+default configuration, and the testbench stops a case at its limit, which
+counts as a failure. The limits are about four times the cycles that the
+cases take on the unchanged design. Every test named in the table first runs
+on an unchanged copy and must pass there. The rows run side by side, one per
+core, and a compiler cache shares the unchanged parts of the builds between
+the copies.
 
 Not covered here
 ----------------

@@ -29,6 +29,7 @@ struct TestState {
   uint64_t seed = 1;
   std::vector<std::string> failures;
   unsigned checks = 0;
+  uint64_t cycles = 0;
   bool verbose = false;
   std::string context;
 };
@@ -114,6 +115,7 @@ struct Options {
   bool list = false;
   bool verbose = false;
   bool fail_fast = false;
+  uint64_t cycle_limit = 0;
   std::vector<std::string> verilator_args;
   std::string coverage_dir = ".";
 };
@@ -253,6 +255,7 @@ class Tb {
     top_->clk_i = 0;
     top_->eval();
     cycle_++;
+    test_state().cycles++;
 
     if (!mem_->errors().empty()) drain_errors();
     if (context_->gotError()) {
@@ -261,6 +264,8 @@ class Tb {
       context_->gotError(false);
     }
     if (cycle_ >= watchdog_) fatal("watchdog expired at cycle %llu", (unsigned long long)cycle_);
+    const uint64_t limit = options().cycle_limit;
+    if (limit != 0 && test_state().cycles >= limit) fatal("cycle limit of %llu for the test expired", (unsigned long long)limit);
   }
 };
 
@@ -284,6 +289,8 @@ inline int run_tests(const char* suite, int argc, char** argv) {
       opts.list = true;
     } else if (a == "+fail_fast") {
       opts.fail_fast = true;
+    } else if (a.rfind("+cycle_limit=", 0) == 0) {
+      opts.cycle_limit = strtoull(a.c_str() + 13, nullptr, 0);
     } else if (a == "-v" || a == "--verbose") {
       opts.verbose = true;
     } else if (a.rfind("+verilator+rand+reset+", 0) == 0) {
@@ -339,7 +346,7 @@ inline int run_tests(const char* suite, int argc, char** argv) {
     }
     if (s.checks == 0 && s.failures.empty()) fail("test made no checks");
     if (s.failures.empty()) {
-      printf("[PASS] %s (%u checks)\n", t.name, s.checks);
+      printf("[PASS] %s (%u checks, %llu cycles)\n", t.name, s.checks, (unsigned long long)s.cycles);
       passed++;
     } else {
       printf("[FAIL] %s (seed %llu)\n", t.name, (unsigned long long)opts.seed);

@@ -32,15 +32,17 @@ $(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 # the encoder outputs of the block are checked with galois as well, so the python path is passed on
 .PHONY: test-data perf
 # The default build runs every test, then the layout build its list tests, with one closing line over both.
-# Mutant runs (FAIL_FAST) leave the layout build out, because its second compile doubles their time.
-DATA_LOGS := $(DATA_BUILD)/default.log $(if $(FAIL_FAST),,$(DATA_PNR_BUILD)/run.log)
+# Mutant runs (FAIL_FAST) and runs of chosen cases (CASES, with CASE_ARGS such as +cycle_limit=N)
+# leave the layout build out, because its second compile doubles their time.
+DATA_DEFAULT_ONLY := $(FAIL_FAST)$(CASES)
+DATA_LOGS := $(DATA_BUILD)/default.log $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/run.log)
 
-test-data: $(DATA_BUILD)/vl/Vpcp_top $(if $(FAIL_FAST),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
+test-data: $(DATA_BUILD)/vl/Vpcp_top $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
 	@status=0; \
 	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_BUILD) $(DATA_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
-	  $(if $(FAIL_FAST),+fail_fast) > $(DATA_BUILD)/default.log 2>&1 || status=1; \
+	  $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) > $(DATA_BUILD)/default.log 2>&1 || status=1; \
 	echo "build default"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_BUILD)/default.log || true; \
-	$(if $(FAIL_FAST),, \
+	$(if $(DATA_DEFAULT_ONLY),, \
 	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_PNR_BUILD) $(DATA_PNR_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
 	  $(DATA_PNR_TESTS) > $(DATA_PNR_BUILD)/run.log 2>&1 || status=1; \
 	echo "build pnr"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_PNR_BUILD)/run.log || true;) \

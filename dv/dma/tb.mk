@@ -16,11 +16,14 @@ $(DMA_BUILD)/%/Vpcp_dma: $(DMA_DEPS)
 	  -o ../Vpcp_dma $(DMA_RTL) $(DMA_HARNESS) > $(DMA_BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(DMA_BUILD)/$*/build.log; exit 1; }
 
-# the default build, then the build without combining clients
-test-dma: $(DMA_BUILD)/default/Vpcp_dma $(DMA_BUILD)/nocombine/Vpcp_dma
+# the default build, then the build without combining clients; CASES names tests to run on the
+# default build alone
+DMA_RUN_BUILDS := $(if $(CASES),default,default nocombine)
+
+test-dma: $(DMA_RUN_BUILDS:%=$(DMA_BUILD)/%/Vpcp_dma)
 	@passed=0; failed=0; \
-	for b in default nocombine; do \
-	  $(DMA_BUILD)/$$b/Vpcp_dma | tee $(DMA_BUILD)/$$b/run.log || true; \
+	for b in $(DMA_RUN_BUILDS); do \
+	  $(DMA_BUILD)/$$b/Vpcp_dma $(CASES) $(CASE_ARGS) | tee $(DMA_BUILD)/$$b/run.log || true; \
 	  set -- $$(grep -E '^dma: [0-9]+ passed, [0-9]+ failed$$' $(DMA_BUILD)/$$b/run.log || echo "dma: 0 passed, 1 failed"); \
 	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \

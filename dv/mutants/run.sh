@@ -1,15 +1,22 @@
 #!/usr/bin/env bash
 # usage: dv/mutants/run.sh [ID...]
+# The test column is a suite target, optionally with the cases to run and a cycle limit per case:
+# test-data:decode_small,abort_in_load:400000 runs those two cases of test-data, each stopped by the
+# testbench after 400,000 cycles.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 out=$root/build/mutants
-cores=$(nproc)
-jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
-limit=${MUTANT_TIMEOUT:-1800}
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-1200}
 max_waivers=2
 export root out limit
+
+# the copies differ from each other in one line, so a compiler cache serves most of each build
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+fi
 
 rows=$(awk -F '\t' -v pick=" $* " '!/^#/ && $1 != "id" && (pick == "  " || index(pick, " " $1 " "))' "$table")
 if [ -z "$rows" ]; then
@@ -57,23 +64,25 @@ judge() {
   fi
 }
 
+# suite[:cases[:cycles]] to make arguments
 run_test() {
-  local dir=$1 test=$2 log=$3 rc=0
-  timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory -j2 FAIL_FAST=1 "$test" > "$log" 2>&1 || rc=$?
+  local dir=$1 test=$2 log=$3 rc=0 suite cases cycles
+  IFS=: read -r suite cases cycles <<< "$test"
+  timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory -j2 FAIL_FAST=1 "$suite" \
+    CASES="${cases//,/ }" CASE_ARGS="${cycles:++cycle_limit=$cycles}" > "$log" 2>&1 || rc=$?
   judge "$log" "$rc"
 }
 
-# a suite that passed in make test after the last change to the tree needs no second run
+# file name of a test column
+slug() { tr ':,' '__' <<< "$1"; }
+
+# every test of one suite must pass on the unchanged tree; they share one copy and its build
 baseline() {
-  local test=$1 dir=$out/base-$1 rc=$root/build/test/${1#test-}.rc
-  if [ -f "$rc" ] && [ "$(cat "$rc")" = 0 ] &&
-     [ -z "$(find "$root" -path "$root/build" -prune -o -path "$root/.git" -prune -o -newer "$rc" -type f -print -quit)" ]; then
-    echo "passed in make test (build/test/${1#test-}.log)" > "$out/base-$test.log"
-    echo passed > "$out/base-$test.result"
-    return
-  fi
+  local suite=$1 dir=$out/base-$1 test
   copy_tree "$dir"
-  run_test "$dir" "$test" "$out/base-$test.log" > "$out/base-$test.result"
+  for test in $(grep -E "^$suite(:|\$)" <<< "$tests"); do
+    run_test "$dir" "$test" "$out/base-$(slug "$test").log" > "$out/base-$(slug "$test").result"
+  done
   rm -rf "$dir"
 }
 
@@ -94,23 +103,22 @@ mutant() {
   echo "$result" > "$out/$id.result"
   [ "$result" != killed ] || rm -rf "$dir"
 }
-export -f copy_tree apply_fault judge run_test baseline mutant
+export -f copy_tree apply_fault judge run_test slug baseline mutant
 
-# each catching test must pass on the unchanged tree
+# each catching test passes on the unchanged tree first, which also fills the compiler cache
 tests=$(cut -f6 <<< "$rows" | sort -u)
-{
-  for test in $tests; do printf 'baseline\0%s\0' "$test"; done
-  while IFS= read -r row; do printf 'mutant\0%s\0' "$row"; done <<< "$rows"
-} | xargs -0 -n 2 -P "$jobs" bash -c '"$0" "$1"'
+export tests
+cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'baseline "$0"'
+while IFS= read -r row; do printf '%s\0' "$row"; done <<< "$rows" | xargs -0 -n 1 -P "$jobs" bash -c 'mutant "$0"'
 
 status=0
 killed=0
 survived=0
 waived=0
 for test in $tests; do
-  result=$(cat "$out/base-$test.result")
+  result=$(cat "$out/base-$(slug "$test").result" 2>/dev/null || echo error)
   if [ "$result" != passed ]; then
-    echo "baseline $test: $result (see build/mutants/base-$test.log)"
+    echo "baseline $test: $result (see build/mutants/base-$(slug "$test").log)"
     status=1
   fi
 done

@@ -22,11 +22,14 @@ $(PROF_BUILD)/%/Vpcp_prof: $(PROF_DEPS)
 	  -o ../Vpcp_prof $(PROF_RTL) $(PROF_HARNESS) > $(PROF_BUILD)/$*/build.log 2>&1 || \
 	  { tail -n 40 $(PROF_BUILD)/$*/build.log; exit 1; }
 
-test-prof: $(PROF_RUNS:%=$(PROF_BUILD)/%/Vpcp_prof)
+# CASES names tests to run on the Verilator default build alone
+PROF_RUN_BUILDS := $(if $(CASES),vl-default,$(PROF_RUNS))
+
+test-prof: $(PROF_RUN_BUILDS:%=$(PROF_BUILD)/%/Vpcp_prof)
 	@passed=0; failed=0; \
-	for r in $(PROF_RUNS); do \
+	for r in $(PROF_RUN_BUILDS); do \
 	  echo "== $$r"; \
-	  $(PROF_BUILD)/$$r/Vpcp_prof | tee $(PROF_BUILD)/$$r/run.log || true; \
+	  $(PROF_BUILD)/$$r/Vpcp_prof $(CASES) $(CASE_ARGS) | tee $(PROF_BUILD)/$$r/run.log || true; \
 	  set -- $$(grep -E '^prof: [0-9]+ passed, [0-9]+ failed$$' $(PROF_BUILD)/$$r/run.log || echo "prof: 0 passed, 1 failed"); \
 	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \

@@ -28,13 +28,16 @@ $(TOP_BUILD)/sim/Vpcp_top: $(TOP_TB_DEPS)
 	$(SIM_VERILATE) $(call top_flags,default) --Mdir $(TOP_BUILD)/sim/obj -o ../Vpcp_top \
 	  > $(TOP_BUILD)/sim/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim/build.log; exit 1; }
 
-# every test on the default build, then the reduced builds; one closing line over all three
-test-top: $(TOP_BUILD)/default/Vpcp_top $(TOP_BUILD)/nolist/Vpcp_top $(TOP_BUILD)/nocombine/Vpcp_top
+# every test on the default build, then the reduced builds; one closing line over all three.
+# CASES names tests to run on the default build alone, with CASE_ARGS such as +cycle_limit=N.
+TOP_RUN_BUILDS := $(if $(CASES),default,default nolist nocombine)
+
+test-top: $(TOP_RUN_BUILDS:%=$(TOP_BUILD)/%/Vpcp_top)
 	@passed=0; failed=0; \
-	for b in default nolist nocombine; do \
-	  tests=$$([ $$b = default ] || echo "$(TOP_REDUCED_TESTS)"); \
+	for b in $(TOP_RUN_BUILDS); do \
+	  tests=$$([ $$b = default ] && echo "$(CASES)" || echo "$(TOP_REDUCED_TESTS)"); \
 	  echo "build $$b"; \
-	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $(if $(FAIL_FAST),+fail_fast) $$tests \
+	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $(if $(FAIL_FAST),+fail_fast) $$tests $(CASE_ARGS) \
 	    > $(TOP_BUILD)/$$b/run.log 2>&1 || true; \
 	  grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/$$b/run.log || true; \
 	  set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$$b/run.log || echo "top: 0 passed, 1 failed"); \
