@@ -20,6 +20,15 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 # python must not import the repository's own folders as packages
 export PYTHONSAFEPATH := 1
 
+# a compiler cache shares the unchanged parts of repeated model builds, those of the mutant
+# copies under build/ included, which is why paths are taken relative to the repository
+ifneq ($(shell command -v ccache),)
+export OBJCACHE         ?= ccache
+export CCACHE_DIR       ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+endif
+
 TESTS :=
 
 include tools/sim.mk tools/synth.mk

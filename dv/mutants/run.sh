@@ -13,9 +13,10 @@ limit=${MUTANT_TIMEOUT:-1200}
 max_waivers=2
 export root out limit
 
-# the copies differ from each other in one line, so a compiler cache serves most of each build
+# the copies differ from the tree in one line, so the compiler cache that make test filled serves
+# most of each build
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+  export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=true
 fi
 
 rows=$(awk -F '\t' -v pick=" $* " '!/^#/ && $1 != "id" && (pick == "  " || index(pick, " " $1 " "))' "$table")
