@@ -811,6 +811,65 @@ void test_gf2_cases(const char* path) {
   check(not_systematic == 0, "galois reference finds x_A equal to the information bits");
 }
 
+// combining flags, failed records, record responses after a failure and the full-ring cause
+void test_record_rules() {
+  Build build;
+  Descriptor desc;
+  desc.n_log2 = 5;
+  desc.k = 16;
+  desc.e = 32;
+  desc.crc_len = 6;
+  desc.crc_poly = 0x21;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(5, 16, 2.0);
+  Rng rng(23);
+  const std::vector<uint8_t> payload = random_bits(10, rng);
+  const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 6, 0x21, 0), frozen);
+  const std::vector<int8_t> llrs = noiseless_llrs(codeword, 9);
+  const std::vector<uint8_t> input(llrs.begin(), llrs.end());
+  const DecodeJob plain = decode_job(desc, 0, pack_bits(frozen), input, {}, build);
+  check(plain.record.status == ST_OK && plain.record.flags == CPL_CRC_OK, "plain job flags CRC_OK only");
+
+  desc.flags = FLAG_COMBINE;
+  const DecodeJob combined = decode_job(desc, 0, pack_bits(frozen), input, std::vector<uint8_t>(32, 0), build);
+  check(combined.record.status == ST_OK && combined.record.flags == (CPL_CRC_OK | CPL_COMB_WRITTEN),
+        "combining job flags CRC_OK and COMB_WRITTEN");
+
+  const Completion written = failed_record(combined.record, ST_DMA_ERROR, WriteBack::completed, true);
+  check(written.status == ST_DMA_ERROR && written.flags == CPL_COMB_WRITTEN && written.attempts == 1,
+        "result write failure keeps COMB_WRITTEN and the attempts");
+  const Completion untouched = failed_record(combined.record, ST_DMA_ERROR, WriteBack::not_started, false);
+  check(untouched.flags == 0 && untouched.attempts == 0 && untouched.list_used == 0,
+        "input read failure clears both flags and the attempts");
+  const Completion undefined = failed_record(combined.record, ST_DMA_ERROR, WriteBack::failed, false);
+  check(undefined.flags == CPL_COMB_UNDEFINED, "write-back failure sets COMB_UNDEFINED alone");
+
+  // CPL_PROD = 10, responses OKAY, SLVERR, OKAY, OKAY
+  const std::vector<uint8_t> responses = {0, 2, 0, 0};
+  const CplResponses cleared = count_responses(10, responses, false);
+  check(cleared.prod == 11 && cleared.counted == 1 && cleared.failed && !cleared.halt,
+        "responses after a failure count nothing with CPL_EN clear");
+  const CplResponses set = count_responses(10, responses, true);
+  check(set.prod == 11 && set.counted == 1 && set.failed && set.halt,
+        "responses after a failure count nothing with CPL_EN set");
+  const CplResponses clean = count_responses(11, {0, 0, 0}, true);
+  check(clean.prod == 14 && !clean.failed, "records written again count in order");
+
+  // COALESCE_COUNT 64 on a ring of 16 with no timeout
+  CoalesceState state;
+  state.waiting = 14;
+  state.oldest_cycle = 100;
+  check(!cpl_cause(state, 1, 500, 64, 0, 14, 0, 16), "fifteen of sixteen records hold the cause back");
+  check(cpl_cause(state, 2, 500, 64, 0, 14, 0, 16), "a full ring sets the cause");
+  check(cpl_cause(state, 0, 500, 64, 0, 16, 0, 16), "a ring that stays full keeps setting the cause");
+  state.waiting = 0;
+  check(!cpl_cause(state, 0, 500, 64, 0, 16, 0, 16), "no cause with no record waiting");
+  state.waiting = 3;
+  check(cpl_cause(state, 0, 110, 64, 10, 3, 0, 16) && !cpl_cause(state, 0, 109, 64, 10, 3, 0, 16),
+        "the timeout counts from the oldest record");
+  check(cpl_cause(state, 0, 100, 1, 0, 3, 0, 16) && cpl_cause(state, 0, 100, 0, 0, 3, 0, 16),
+        "a count of 0 or 1 signals every record");
+}
+
 // a model exception fails the group and lets the suite go on
 void guarded(void (*group)(), const char* name) {
   try {
@@ -833,6 +892,7 @@ int main(int argc, char** argv) {
   test_rate_matching();
   test_random_masks();
   test_jobs();
+  guarded(test_record_rules, "record rules");
   guarded(test_list_bound, "list bound");
   guarded(test_list_steps, "list steps");
   guarded(test_list_ties, "list ties");

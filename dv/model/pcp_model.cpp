@@ -1196,7 +1196,7 @@ DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
 
   job.writes_output = true;
   job.output = (desc.flags & FLAG_OUT_CODEWORD) ? pack_bits(job.codeword) : pack_bits(payload_of(job.codeword));
-  job.record.flags = crc_ok ? 1 : 0;
+  job.record.flags = uint8_t((crc_ok ? CPL_CRC_OK : 0) | (job.writes_comb ? CPL_COMB_WRITTEN : 0));
   return job;
 }
 
@@ -1223,6 +1223,49 @@ EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
   job.codeword = encode_codeword(attach_crc(bits, desc.crc_len, desc.crc_poly, desc.crc_init), frozen);
   job.output = pack_bits(rate_match(job.codeword, desc.e, desc.flags & FLAG_PUNCTURE));
   return job;
+}
+
+Completion failed_record(const Completion& ok, uint8_t status, WriteBack write_back, bool decoded) {
+  Completion record = ok;
+  record.status = status;
+  record.flags = write_back == WriteBack::completed ? CPL_COMB_WRITTEN
+                 : write_back == WriteBack::failed  ? CPL_COMB_UNDEFINED
+                                                    : 0;
+  if (!decoded) {
+    record.list_used = 0;
+    record.attempts = 0;
+  }
+  record.cycles = 0;
+  record.select_cycles = 0;
+  return record;
+}
+
+// a response counts while no earlier one has failed since the records were last written again,
+// whether CPL_EN is set or not; only a failure seen with CPL_EN set halts the ring
+CplResponses count_responses(uint16_t prod, const std::vector<uint8_t>& responses, bool cpl_en) {
+  CplResponses result;
+  result.prod = prod;
+  for (uint8_t response : responses) {
+    if (result.failed) continue;
+    if (response != 0) {
+      result.failed = true;
+      result.halt = cpl_en;
+      continue;
+    }
+    ++result.prod;
+    ++result.counted;
+  }
+  return result;
+}
+
+bool cpl_cause(const CoalesceState& state, unsigned counted_now, uint64_t cycle, uint16_t count, uint32_t timeout,
+               uint16_t prod, uint16_t cons, unsigned ring_size) {
+  const unsigned waiting = state.waiting + counted_now;
+  if (waiting == 0) return false;
+  if (waiting >= count) return true;
+  const uint64_t oldest = state.waiting ? state.oldest_cycle : cycle;
+  if (timeout != 0 && cycle - oldest >= timeout) return true;
+  return uint16_t(prod + counted_now - cons) == ring_size;
 }
 
 std::string status_name(uint8_t status) {

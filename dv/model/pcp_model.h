@@ -38,6 +38,13 @@ enum Flag : uint16_t {
   FLAG_COMB_SG = 1u << 6
 };
 
+// completion record flags
+enum RecordFlag : uint8_t {
+  CPL_CRC_OK = 1u << 0,
+  CPL_COMB_UNDEFINED = 1u << 1,
+  CPL_COMB_WRITTEN = 1u << 2
+};
+
 constexpr uint16_t FLAGS_DEC_VALID = 0x007F;
 constexpr uint16_t FLAGS_ENC_VALID = 0x0038;
 
@@ -203,6 +210,32 @@ DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
                      const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build);
 EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
                      const std::vector<uint8_t>& payload, const Build& build);
+
+// how far a combining job's write-back of its sums had come when the job ended
+enum class WriteBack : uint8_t { not_started, failed, completed };
+
+// record of a job that ends with a status other than OK; the decode attempts count only when
+// they ran before the failure
+Completion failed_record(const Completion& ok, uint8_t status, WriteBack write_back, bool decoded);
+
+// completion ring: the responses of the record writes in flight, in write order
+struct CplResponses {
+  uint16_t prod = 0;
+  unsigned counted = 0;
+  bool failed = false;
+  bool halt = false;
+};
+
+CplResponses count_responses(uint16_t prod, const std::vector<uint8_t>& responses, bool cpl_en);
+
+// coalescing: the CPL cause at the end of a cycle
+struct CoalesceState {
+  unsigned waiting = 0;
+  uint64_t oldest_cycle = 0;
+};
+
+bool cpl_cause(const CoalesceState& state, unsigned counted_now, uint64_t cycle, uint16_t count, uint32_t timeout,
+               uint16_t prod, uint16_t cons, unsigned ring_size);
 
 std::string status_name(uint8_t status);
 
