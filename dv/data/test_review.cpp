@@ -243,21 +243,36 @@ PCP_TEST(review_dr23_writeback_list_error) {
   Expect& e = queue(env, job, record, false, false);
   e.any_attempts = true;
 
-  // the first read of entry 1 belongs to the combining read, the second to the write-back walk
+  // the first read of entry 1 belongs to the combining read, the second to the write-back walk;
+  // the failing answer is held until the first piece's write-back is under way
   const uint64_t entry = job.comb.list + kSgBytes;
   unsigned entry_reads = 0;
   int error = -1;
+  uint64_t held_at = 0;
+  bool written_while_held = false;
   env.mem.on_access = [&](const AxiAccess& a) {
     const uint64_t lo = a.addr & ~uint64_t(15), hi = lo + 16ull * a.beats;
     if (a.write || a.id != kListReadId || !(lo <= entry && entry < hi)) return;
-    if (++entry_reads == 2) error = env.mem.add_error(entry, kSgBytes, RESP_SLVERR, true, false);
+    if (++entry_reads == 2) {
+      error = env.mem.add_error(entry, kSgBytes, RESP_SLVERR, true, false);
+      env.mem.hold_reads(1u << kListReadId);
+      held_at = env.tb.cycle();
+    }
   };
+  env.tb.on_before_edge([&] {
+    if (!held_at) return;
+    written_while_held = writes_into(env, kCombWriteId, job.comb, job.log_start) > 0;
+    if (written_while_held || env.tb.cycle() > held_at + 2000) {
+      env.mem.hold_reads(0);
+      held_at = 0;
+    }
+  });
   env.doorbell(true);
   env.collect(1, 400000);
   env.mem.on_access = nullptr;
   if (error >= 0) env.mem.remove_error(error);
   PCP_CHECK_EQ(entry_reads, 2, "reads of the second combining list entry");
-  check(writes_into(env, kCombWriteId, job.comb, job.log_start) > 0, "no write-back before the failed entry read");
+  check(written_while_held, "no write-back burst of the first piece while the second entry read was outstanding");
   check_comb(env, job.comb, job.before, sums_of(job), Holds::either, "after the failed write-back walk");
 }
 

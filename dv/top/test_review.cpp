@@ -317,9 +317,11 @@ PCP_TEST(review_dr27_slot_reuse) {
       uint16_t cons = 4;
       unsigned placed = 8;
       unsigned polls = 0;
+      std::vector<std::pair<uint64_t, uint16_t>> cons_seen;
       const uint64_t end = env.tb.cycle() + 400000;
       while (env.tb.cycle() < end) {
         const uint16_t now = uint16_t(env.rd_ring(env.dec, PCP_RING_CONS));
+        cons_seen.push_back({env.tb.cycle(), now});
         if (uint16_t(now - cons) > 4 || uint16_t(env.dec.prod - now) > 4) {
           fail("DEC_CONS %u after %u with DEC_PROD %u", now, cons, env.dec.prod);
           break;
@@ -350,18 +352,31 @@ PCP_TEST(review_dr27_slot_reuse) {
       // the case took place: a read of 4 to 7 failed, then one descriptor was read alone
       check(!watch.r_error.empty(), "no error response on the descriptor read");
       unsigned first_read = 0;
-      uint64_t reread = 0;
+      uint64_t reread = 0, reread_cycle = 0;
       for (size_t i = log_start; i < env.mem.log().size(); i++) {
         const AxiAccess& a = env.mem.log()[i];
         if (a.write || a.id != 0) continue;
         if (!watch.r_error.empty() && a.cycle < watch.r_error.front().edge) first_read += a.beats * 16 / kDescBytes;
         if (!watch.r_error.empty() && a.cycle > watch.r_error.front().edge && !reread) {
           reread = a.addr;
+          reread_cycle = a.cycle;
           PCP_CHECK_EQ(a.beats, kDescBytes / 16, "beats of the first read after the failure");
         }
       }
       PCP_CHECK_EQ(first_read, 4, "descriptors in the read that failed");
-      note("re-read of slot %llu", (unsigned long long)((reread - env.dec.base) / kDescBytes));
+      const uint16_t reread_index = uint16_t(4 + (reread - env.dec.base) / kDescBytes);
+      note("re-read of index %u", reread_index);
+
+      // the descriptor read again is not accepted before its re-read has ended
+      uint64_t reread_end = 0;
+      for (const Response& r : watch.r_last)
+        if (r.id == 0 && reread_cycle && r.edge > reread_cycle && !reread_end) reread_end = r.edge;
+      for (const auto& seen : cons_seen)
+        if (seen.first < reread_end && uint16_t(seen.second - 4) > uint16_t(reread_index - 4)) {
+          fail("DEC_CONS %u read at edge %llu, before the re-read of index %u ended at edge %llu", seen.second,
+               (unsigned long long)seen.first, reread_index, (unsigned long long)reread_end);
+          break;
+        }
       env.wait_idle();
       PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), 4 + total, "DEC_CONS at the end");
     });
@@ -409,9 +424,12 @@ PCP_TEST(review_coalesce_full_ring) {
     const size_t rises = watch.irq_rise.size();
     const uint64_t limit = env.tb.cycle() + 100000;
     while (watch.irq_rise.size() == rises && env.tb.cycle() < limit) env.tb.step(1);
-    if (!check(watch.irq_rise.size() > rises, "irq_o not raised with CPL_PROD %u and CPL_CONS %u",
-               env.rd_ring(env.cpl, PCP_RING_PROD), env.cpl.cons))
-      break;
+    if (watch.irq_rise.size() == rises) {
+      // software that also polls frees the ring, so the rest of the traffic still runs
+      fail("irq_o not raised with CPL_PROD %u and CPL_CONS %u", env.rd_ring(env.cpl, PCP_RING_PROD), env.cpl.cons);
+      env.drain();
+      continue;
+    }
     const uint64_t rise = watch.irq_rise.back();
     unsigned counted = 0;
     for (const Response& r : watch.b_resp) counted += r.id == 0 && r.resp == RESP_OKAY && r.edge < rise;
@@ -424,6 +442,7 @@ PCP_TEST(review_coalesce_full_ring) {
     PCP_CHECK_EQ(env.drain(), size, "records read by the handler");
   }
   test_state().context.clear();
+  env.collect(unsigned(env.dec_expect.size() + env.enc_expect.size()));
   env.wait_idle();
   check(!env.pending(), "jobs without records");
   PCP_CHECK_EQ(watch.irq_rise.size(), batches, "interrupts");
