@@ -126,3 +126,38 @@ make target that runs it. A finding whose cover has not run yet says so.
      - none
      - None needed. A leaf at stage s is held as the two halves of stage s − 1, so the root leaf is logical stage 11 in physical bank 14.
      - ``list_leaf_roots`` (``test-data``) and the rate-1, REP and SPC root jobs at N = 4,096 and L = 8 of ``test-core``.
+   * - DR-23
+     - Combining job J reads and writes back its sums with OKAY, then its result write gets SLVERR. Job J' fails on its LLR read and leaves the buffer untouched. Both records read DMA_ERROR with COMB_UNDEFINED clear, so software cannot tell whether to resubmit. A COMB_SG write-back whose second entry read fails leaves a partly written buffer with COMB_UNDEFINED clear.
+     - high
+     - The record carries COMB_WRITTEN when every write and list entry read of the write-back returned OKAY, and COMB_UNDEFINED when the write-back started and did not complete OK. A later failure keeps COMB_WRITTEN, and the two flags are never set together.
+     - ``review_dr23_result_write_error``, ``review_dr23_input_read_error``, ``review_dr23_writeback_list_error``, ``review_dr23_writeback_write_error`` and ``review_dr23_abort_sweep`` (``test-data``), each comparing FLAGS and the buffer with the model. The result write, abort and list cases fail on the current RTL, which never sets COMB_WRITTEN.
+   * - DR-24
+     - Encode jobs A, B and C at N = 32,768 back to back. B has entered 300 of its 512 words when its payload read fails, ENC_ABORT names it or its mask count differs from K. The pass pipeline waits for B's missing words, so A's tail never leaves and every later encode job hangs. If B's partial frame is instead dropped, its mask words stay behind and C is zeroed with B's mask.
+     - high
+     - A frame whose input ends early is completed with filler words at one word a cycle, its mask words are drained, and nothing of it is written.
+     - ``review_dr24_early_end`` (``test-data``): the three causes at N = 32,768 and N = 1,024, A and C against the model and the galois reference, B's status and its output buffer unchanged with no write burst into it.
+   * - DR-25
+     - CPL_PROD = 10 with records 10 to 13 in flight. Software clears CPL_EN, and the responses are OKAY, SLVERR, OKAY, OKAY. One rule gave CPL_PROD = 11, another counted every OKAY after CPL_EN was cleared and gave 13, with the record at 11 stale and 12 and 13 written twice later.
+     - high
+     - Once a record write fails, no later response in flight counts, whether CPL_EN is set or not.
+     - ``review_dr25_cpl_en_cleared`` and ``review_dr25_cpl_en_set`` (``test-top``): responses let through one at a time, CPL_PROD, the causes and CPL_HALT after each against the model, then records 11 to 13 written again at indices 11 to 13 and CPL_PROD at 14.
+   * - DR-26
+     - STOP is set during a read of decode indices 8 to 11, and the first beat of index 8 returns SLVERR. Until the re-read of index 8 is issued nothing is in flight, so IDLE is set, and software may reset the block alone while the re-read's AR is out.
+     - medium
+     - IDLE also requires the descriptor reader to be idle with no re-read owed.
+     - ``review_dr26_stop_reread_idle`` (``test-top``): STATUS read back to back, the address channel slowed after the failure to widen the window, IDLE clear until job 8's record response, no read issued after IDLE was seen set.
+   * - DR-27
+     - Ring of 4, DEC_CONS = 4, DEC_PROD = 8, one read of indices 4 to 7. Index 6's first beat fails while index 5's beats are still buffered in the DMA, so only index 4 is accepted. If DEC_CONS counted arrival at the port, software would reuse slot 1 for index 9 and the re-read of 5 would run descriptor 9 twice and descriptor 5 never.
+     - high
+     - DEC_CONS advances only as each descriptor is accepted into the prefetch queue.
+     - ``review_dr27_slot_reuse`` (``test-top``): software polls DEC_CONS back to back and fills each freed slot at once, 16 jobs with distinct tags each run once at their own index, and no DEC_CONS read before the re-read has ended passes the re-read index. The failing beat is placed by timing, so whether index 5's beats were still buffered is inferred from the re-read of index 5.
+   * - DR-28
+     - One walker serving every client could make a client that waits for buffer space, write backpressure or its own entry hold back another client's walk, a possible deadlock between an encode frame's payload list and the output list of the frame before it.
+     - high
+     - Every client has its own walker, and the entry reads of all walkers share read ID 7.
+     - ``review_independent_walkers`` (``test-data``): encode frames with payload and output lists beside combining jobs with input, combining and result lists, pieces of 16 to 64 bytes, read latency of 20 to 80 cycles and a slow write channel. It fails on the current RTL only for the missing COMB_WRITTEN of DR-23; outputs and sums are exact and nothing hangs.
+   * - DR-29
+     - COALESCE_COUNT larger than the completion ring with the timeout at zero. The ring fills and stalls both engines before the count is reached, so the CPL cause never fires and software that waits for the interrupt hangs.
+     - high
+     - The CPL cause is also set when at least one record is not yet signalled and the completion ring is full.
+     - ``review_coalesce_full_ring`` (``test-top``): COALESCE_COUNT of 64 on a ring of 8, three interrupts each with the eighth record. It fails on the current RTL, which raises no interrupt.

@@ -511,6 +511,42 @@ backpressure on every channel, and reordering and interleaving across IDs.
      - SLVERR on one beat of the write-back, in a buffer of one piece and
        of three pieces, ends DMA_ERROR with COMB_UNDEFINED; after software
        rewrites the buffer the next job is exact
+   * - ``review_dr23_result_write_error``
+     - a (1024, 512) combining job, buffer in one piece and behind a list,
+       whose result writes answer SLVERR after every write-back burst has
+       answered OKAY; DMA_ERROR with COMB_WRITTEN and the buffer holding the
+       sums (DR-23)
+   * - ``review_dr23_input_read_error``
+     - SLVERR on the LLR input of a combining job; DMA_ERROR with both
+       combining flags clear, no write-back burst and the buffer untouched
+       (DR-23)
+   * - ``review_dr23_writeback_list_error``
+     - the second read of the second combining list entry, which belongs to
+       the write-back walk, answers SLVERR and is held until the first
+       piece's write-back has begun; DMA_ERROR with COMB_UNDEFINED, every
+       byte of the buffer old or new (DR-23)
+   * - ``review_dr23_writeback_write_error``
+     - SLVERR on one byte of the write-back, buffer in one piece and behind
+       a list; DMA_ERROR with COMB_UNDEFINED, every byte old or new (DR-23)
+   * - ``review_dr23_abort_sweep``
+     - a (512, 256) combining job aborted every 9 cycles from 0 to 1,395
+       cycles after its doorbell; ABORTED must report both flags clear with
+       the buffer untouched, OK must report COMB_WRITTEN with the sums; both
+       outcomes must occur (DR-23)
+   * - ``review_dr24_early_end``
+     - encode jobs A, B and C back to back at N = 32,768 (K = 29,492) and
+       N = 1,024 (K = 600), C = 24, B with another mask; B ends early
+       through SLVERR at 300/512 of its payload, ENC_ABORT once half its
+       payload beats have arrived with the rest held, or a mask with one
+       frozen bit too many; A and C exact against the model and the galois
+       reference, B's status, no write burst into B's output and its buffer
+       unchanged (DR-24)
+   * - ``review_independent_walkers``
+     - three rounds of two N = 2,048 encode frames with payload and output
+       lists and two (1024, 512) combining jobs with input, combining and
+       result lists, pieces of 16 to 64 bytes, read latency of 20 to 80
+       cycles, WREADY 25 %, AWREADY 40 % and BVALID 30 %; every output and
+       sum exact with no hang
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 
@@ -766,3 +802,43 @@ first record of each run, because the specification fixes neither.
        changed every 500 to 6,500 cycles, and a handler that answers up to
        6,000 cycles late and reads records only after an interrupt; every
        job's record must be read
+
+The review tests (``dv/top/test_review.cpp``) run the completion ring, IDLE,
+prefetch and coalescing cases of the interface specification as the review
+worked them. Expected counts come from the model's ``count_responses`` and
+``cpl_cause``. STATUS and DEC_CONS are read back to back through the register
+port with its random delays off, one read every four to five cycles, since
+the block shows no state on its ports between reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - case
+   * - ``review_dr25_cpl_en_cleared``
+     - CPL_PROD of 10, records 10 to 13 in flight with their responses held,
+       CPL_EN cleared, SLVERR on record 11, responses let through one at a
+       time; after each, CPL_PROD, IRQ_STATUS and CPL_HALT against the model,
+       then CPL_EN set again and records 11 to 13 rewritten at their indices
+       with CPL_PROD ending at 14 (DR-25)
+   * - ``review_dr25_cpl_en_set``
+     - the same with CPL_EN set throughout, so CPL_HALT is set by the failure
+       and cleared with CPL_EN before the restart (DR-25)
+   * - ``review_dr26_stop_reread_idle``
+     - STOP during a held read of decode indices 8 to 11 whose first beat of
+       index 8 answers SLVERR once, ARREADY at 2 % for 300 cycles after the
+       failure; IDLE must read clear until job 8's record response, index 8
+       is read again alone, and no read is issued after IDLE was read set
+       (DR-26)
+   * - ``review_dr27_slot_reuse``
+     - a decode ring of 4 at DEC_CONS 4 and DEC_PROD 8 with SLVERR once on
+       the first beat of index 6, fast memory and memory with random read
+       latency; software fills every slot as soon as DEC_CONS passes it, 16
+       jobs with distinct tags must each complete once at their own index,
+       and no DEC_CONS read before the re-read has ended may pass the index
+       read again (DR-27)
+   * - ``review_coalesce_full_ring``
+     - COALESCE_COUNT of 64, no timeout, a completion ring of 8 and 24 jobs;
+       irq_o must rise with the eighth record counted in each round of eight,
+       and software clears the cause and frees the ring on each interrupt
