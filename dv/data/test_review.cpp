@@ -68,7 +68,8 @@ bool guards_intact(DataEnv& env, const Buffer& buffer) {
   bool intact = true;
   for (auto& piece : buffer.pieces)
     for (unsigned i = 0; i < 16; ++i)
-      intact = intact && env.mem.rd8(piece.first - 16 + i) == kGuard && env.mem.rd8(piece.first + piece.second + i) == kGuard;
+      intact = intact && env.mem.rd8(piece.first - 16 + i) == kGuard &&
+               env.mem.rd8(piece.first + piece.second + i) == kGuard;
   return intact;
 }
 
@@ -89,7 +90,8 @@ unsigned writes_into(DataEnv& env, unsigned id, const Buffer& buffer, size_t sin
 
 unsigned beats_of(const Pieces& pieces) {
   unsigned beats = 0;
-  for (auto& piece : pieces) beats += unsigned(((piece.first + piece.second + 15) & ~uint64_t(15)) / 16 - piece.first / 16);
+  for (auto& piece : pieces)
+    beats += unsigned(((piece.first + piece.second + 15) & ~uint64_t(15)) / 16 - piece.first / 16);
   return beats;
 }
 
@@ -129,8 +131,9 @@ CombJob comb_job(DataEnv& env, int n, int k, int crc_len, bool comb_sg, bool in_
   job.log_start = env.mem.log().size();
   const int length = 1 << n;
   const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 2.0);
-  Descriptor d = code_desc(n, k, length, crc_len, uint16_t(PCP_FLAG_COMBINE | (comb_sg ? PCP_FLAG_COMB_SG : 0) |
-                                                              (in_sg ? PCP_FLAG_IN_SG : 0) | (out_sg ? PCP_FLAG_OUT_SG : 0)));
+  const uint16_t flags = uint16_t(PCP_FLAG_COMBINE | (comb_sg ? PCP_FLAG_COMB_SG : 0) | (in_sg ? PCP_FLAG_IN_SG : 0) |
+                                  (out_sg ? PCP_FLAG_OUT_SG : 0));
+  Descriptor d = code_desc(n, k, length, crc_len, flags);
   d.tag = env.next_tag++;
   d.profile_id = env.profile_for(frozen);
   const std::vector<uint8_t> payload = random_bits(k - crc_len, env.rng);
@@ -324,7 +327,8 @@ PCP_TEST(review_dr23_abort_sweep) {
         const Completion model = failed_record(job.model.record, ST_ABORTED, WriteBack::not_started, false);
         PCP_CHECK_EQ(c.flags, model.flags, "FLAGS of the ABORTED combining job");
         check_comb(env, job.comb, job.before, sums_of(job), Holds::before, "ABORTED");
-        PCP_CHECK_EQ(writes_into(env, kCombWriteId, job.comb, job.log_start), 0, "write-back bursts of the ABORTED job");
+        PCP_CHECK_EQ(writes_into(env, kCombWriteId, job.comb, job.log_start), 0,
+                     "write-back bursts of the ABORTED job");
       } else {
         ++completed;
         PCP_CHECK_EQ(c.flags, job.model.record.flags, "FLAGS of the completed combining job");
