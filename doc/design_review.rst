@@ -130,7 +130,7 @@ make target that runs it. A finding whose cover has not run yet says so.
      - Combining job J reads and writes back its sums with OKAY, then its result write gets SLVERR. Job J' fails on its LLR read and leaves the buffer untouched. Both records read DMA_ERROR with COMB_UNDEFINED clear, so software cannot tell whether to resubmit. A COMB_SG write-back whose second entry read fails leaves a partly written buffer with COMB_UNDEFINED clear.
      - high
      - The record carries COMB_WRITTEN when every write and list entry read of the write-back returned OKAY, and COMB_UNDEFINED when the write-back started and did not complete OK. A later failure keeps COMB_WRITTEN, and the two flags are never set together.
-     - ``review_dr23_result_write_error``, ``review_dr23_input_read_error``, ``review_dr23_writeback_list_error``, ``review_dr23_writeback_write_error`` and ``review_dr23_abort_sweep`` (``test-data``), each comparing FLAGS and the buffer with the model. ``review_dr23_result_write_error`` and ``review_dr23_abort_sweep`` fail on the current RTL, which never sets COMB_WRITTEN.
+     - ``review_dr23_result_write_error``, ``review_dr23_input_read_error``, ``review_dr23_writeback_list_error``, ``review_dr23_writeback_write_error`` and ``review_dr23_abort_sweep`` (``test-data``), each comparing FLAGS and the buffer with the model. ``review_dr23_result_write_error`` and ``review_dr23_abort_sweep`` fail on the current RTL, which never sets COMB_WRITTEN, and so do the OK combining jobs of the ``comb_`` tests.
    * - DR-24
      - Encode jobs A, B and C at N = 32,768 back to back. B has entered 300 of its 512 words when its payload read fails, ENC_ABORT names it or its mask count differs from K. The pass pipeline waits for B's missing words, so A's tail never leaves and every later encode job hangs. If B's partial frame is instead dropped, its mask words stay behind and C is zeroed with B's mask.
      - high
