@@ -529,8 +529,9 @@ backpressure on every channel, and reordering and interleaving across IDs.
      - SLVERR on one byte of the write-back, buffer in one piece and behind
        a list; DMA_ERROR with COMB_UNDEFINED, every byte old or new (DR-23)
    * - ``review_dr23_abort_sweep``
-     - a (512, 256) combining job aborted every 9 cycles from 0 to 1,395
-       cycles after its doorbell; ABORTED must report both flags clear with
+     - a (512, 256) combining job aborted at every cycle from 0 to 299
+       cycles after its doorbell and every 9 cycles from there to 1,398;
+       ABORTED must report both flags clear with
        the buffer untouched, OK must report COMB_WRITTEN with the sums; both
        outcomes must occur (DR-23)
    * - ``review_dr24_early_end``

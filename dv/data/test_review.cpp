@@ -304,7 +304,8 @@ PCP_TEST(review_dr23_writeback_write_error) {
 // the buffer untouched, and a job that completes holds the sums with COMB_WRITTEN
 PCP_TEST(review_dr23_abort_sweep) {
   unsigned aborted = 0, completed = 0;
-  for (unsigned delay = 0; delay < 1400; delay += 9) {
+  // every cycle while the job reads, then every 9 cycles to well past its record
+  for (unsigned delay = 0; delay < 1400; delay += delay < 300 ? 1 : 9) {
     char context[64];
     std::snprintf(context, sizeof context, "abort %u cycles after the doorbell", delay);
     test_state().context = context;
