@@ -7,6 +7,9 @@ using namespace pcp;
 
 namespace {
 
+// the seen value is taken once, so a register read is not repeated for the message
+bool expect_eq(uint64_t seen, uint64_t expected, const char* what) { return PCP_CHECK_EQ(seen, expected, what); }
+
 using Pieces = std::vector<std::pair<uint64_t, size_t>>;
 
 constexpr uint8_t kGuard = 0xA5;
@@ -15,6 +18,7 @@ constexpr unsigned kCombWriteId = 1;
 constexpr unsigned kResultWriteId = 2;
 constexpr unsigned kEncodeOutId = 3;
 constexpr unsigned kPayloadReadId = 5;
+constexpr unsigned kLlrReadId = 2;
 
 // a buffer in one piece, or in pieces of min_piece to max_piece bytes behind a scatter list;
 // every piece sits between guard bytes
@@ -78,6 +82,21 @@ unsigned writes_into(DataEnv& env, unsigned id, const Buffer& buffer, size_t sin
   for (size_t i = since; i < env.mem.log().size(); ++i) {
     const AxiAccess& a = env.mem.log()[i];
     if (!a.write || a.id != id) continue;
+    const uint64_t lo = a.addr & ~uint64_t(15), hi = lo + 16ull * a.beats;
+    for (auto& piece : buffer.pieces)
+      if (lo < piece.first + piece.second && piece.first < hi) {
+        ++count;
+        break;
+      }
+  }
+  return count;
+}
+
+// read bursts of one client into a buffer's pieces, accepted after a given edge
+unsigned reads_into(DataEnv& env, unsigned id, const Buffer& buffer, uint64_t after) {
+  unsigned count = 0;
+  for (const AxiAccess& a : env.mem.log()) {
+    if (a.write || a.id != id || a.cycle <= after) continue;
     const uint64_t lo = a.addr & ~uint64_t(15), hi = lo + 16ull * a.beats;
     for (auto& piece : buffer.pieces)
       if (lo < piece.first + piece.second && piece.first < hi) {
@@ -229,7 +248,7 @@ PCP_TEST(review_dr23_input_read_error) {
       env.collect(1, 400000);
       env.mem.remove_error(error);
       check_comb(env, job.comb, job.before, sums_of(job), Holds::before, "after the failed LLR read");
-      PCP_CHECK_EQ(writes_into(env, kCombWriteId, job.comb, job.log_start), 0, "write-back bursts");
+      expect_eq(writes_into(env, kCombWriteId, job.comb, job.log_start), 0, "write-back bursts");
     });
   }
   test_state().context.clear();
@@ -274,7 +293,7 @@ PCP_TEST(review_dr23_writeback_list_error) {
   env.collect(1, 400000);
   env.mem.on_access = nullptr;
   if (error >= 0) env.mem.remove_error(error);
-  PCP_CHECK_EQ(entry_reads, 2, "reads of the second combining list entry");
+  expect_eq(entry_reads, 2, "reads of the second combining list entry");
   check(written_while_held, "no write-back burst of the first piece while the second entry read was outstanding");
   check_comb(env, job.comb, job.before, sums_of(job), Holds::either, "after the failed write-back walk");
 }
@@ -326,13 +345,13 @@ PCP_TEST(review_dr23_abort_sweep) {
       if (c.status == ST_ABORTED) {
         ++aborted;
         const Completion model = failed_record(job.model.record, ST_ABORTED, WriteBack::not_started, false);
-        PCP_CHECK_EQ(c.flags, model.flags, "FLAGS of the ABORTED combining job");
+        expect_eq(c.flags, model.flags, "FLAGS of the ABORTED combining job");
         check_comb(env, job.comb, job.before, sums_of(job), Holds::before, "ABORTED");
-        PCP_CHECK_EQ(writes_into(env, kCombWriteId, job.comb, job.log_start), 0,
+        expect_eq(writes_into(env, kCombWriteId, job.comb, job.log_start), 0,
                      "write-back bursts of the ABORTED job");
       } else {
         ++completed;
-        PCP_CHECK_EQ(c.flags, job.model.record.flags, "FLAGS of the completed combining job");
+        expect_eq(c.flags, job.model.record.flags, "FLAGS of the completed combining job");
         check_comb(env, job.comb, job.before, sums_of(job), Holds::sums, "completed");
       }
     } catch (TestAbort&) {
@@ -454,9 +473,9 @@ void early_end(int n, int k, Cause cause, std::ofstream& galois) {
   env.finish(4000000);
   env.mem.on_access = nullptr;
   if (error >= 0) env.mem.remove_error(error);
-  PCP_CHECK_EQ(writes_into(env, kEncodeOutId, b.output), 0, "output write bursts of B");
+  expect_eq(writes_into(env, kEncodeOutId, b.output), 0, "output write bursts of B");
   check(contents(env, b.output) == b_output_before && guards_intact(env, b.output), "B's output buffer changed");
-  if (cause == Cause::abort) PCP_CHECK_EQ(b_beats >= half, 1, "half of B's payload arrived before the abort");
+  if (cause == Cause::abort) expect_eq(b_beats >= half, 1, "half of B's payload arrived before the abort");
 
   for (const EncodeRun* run : {&a, &c}) {
     const Descriptor& d = run->desc;
@@ -537,4 +556,61 @@ PCP_TEST(review_independent_walkers) {
   for (size_t i = 0; i < decodes.size(); ++i)
     check_comb(env, decodes[i].comb, decodes[i].before, sums_of(decodes[i]), Holds::sums,
                "combining job " + std::to_string(i));
+}
+
+// the write channel is held, so the output lists of the first encode frame and the write-back
+// of the first combining job wait; the payload list of the next frame and the input lists of
+// the first combining job must still be walked
+PCP_TEST(review_walkers_writes_held) {
+  AxiMemConfig config = AxiMemConfig::fast();
+  config.rd_lat_min = 20;
+  config.rd_lat_max = 60;
+  DataEnv env(config, 8000000);
+  env.power_on();
+  env.start(4, 4, 5);
+
+  std::vector<Buffer> payloads;
+  for (unsigned frame = 0; frame < 2; ++frame) {
+    const int n = 11, k = 1024;
+    const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 2.0);
+    Descriptor d = code_desc(n, k, 1 << n, 16, PCP_FLAG_IN_SG | PCP_FLAG_OUT_SG);
+    d.tag = env.next_tag++;
+    const std::vector<uint8_t> payload = pack_bits(random_bits(k - 16, env.rng));
+    const std::vector<uint8_t> mask = pack_bits(frozen);
+    d.mask_addr = env.place(mask, mask.size(), false, 1);
+    payloads.push_back(place(env, payload, payload.size(), true));
+    d.in_addr = payloads.back().address;
+    const EncodeJob model = encode_job(d, 0, mask, payload, build());
+    Buffer output = place(env, {}, model.output.size(), true);
+    d.out_addr = output.address;
+    Expect e;
+    e.record = model.record;
+    e.output = model.output;
+    e.out = output.pieces;
+    e.check_output = true;
+    env.put(false, d, e);
+  }
+  CombJob first = comb_job(env, 10, 512, 16, true, true, true);
+  queue(env, first, first.model.record, true, false);
+
+  // the first output write burst is accepted and its beats are refused
+  env.mem.config().w_ready_pct = 0;
+  const uint64_t start = env.tb.cycle();
+  env.doorbell(true);
+  env.doorbell(false);
+  env.tb.wait_until([&] { return env.mem.wr_outstanding(kEncodeOutId) > 0 || env.tb.cycle() > start + 20000; },
+                    30000, "the first encode output burst");
+  env.tb.step(6000);
+  expect_eq(env.records.size(), 0, "records while the write channel is held");
+  const unsigned next_payload = reads_into(env, kPayloadReadId, payloads[1], start);
+  const unsigned first_input = reads_into(env, kLlrReadId, first.input, start);
+  note("%u payload reads of the second frame and %u LLR reads of the combining job with writes held", next_payload,
+       first_input);
+  check(next_payload > 0, "no payload read of the second encode frame while the first frame's output waits");
+  check(first_input >= first.input.pieces.size(), "%u LLR reads of the combining job over %zu pieces while writes are"
+        " held", first_input, first.input.pieces.size());
+
+  env.mem.config().w_ready_pct = 100;
+  env.finish(2000000);
+  check_comb(env, first.comb, first.before, sums_of(first), Holds::sums, "combining job");
 }

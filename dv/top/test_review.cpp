@@ -6,6 +6,9 @@ using namespace pcp;
 
 namespace {
 
+// the seen value is taken once, so a register read is not repeated for the message
+bool expect_eq(uint64_t seen, uint64_t expected, const char* what) { return PCP_CHECK_EQ(seen, expected, what); }
+
 struct Response {
   uint64_t edge;
   unsigned id;
@@ -104,7 +107,7 @@ void records_after_failure(bool cpl_en_held) {
   env.start(4, 4, 4);
   env.wr(PCP_IRQ_ENABLE, PCP_IRQ_CPL | PCP_IRQ_CPL_RING_ERR);
   advance(env, true, 10, 0x2500);
-  PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), 10, "CPL_PROD before the records in flight");
+  expect_eq(env.rd_ring(env.cpl, PCP_RING_PROD), 10, "CPL_PROD before the records in flight");
   env.wr(PCP_IRQ_STATUS, 0xF);
 
   // one record write at a time, each held at its response
@@ -119,7 +122,7 @@ void records_after_failure(bool cpl_en_held) {
   const std::vector<AxiAccess> writes = accesses(env, true, 0);
   for (unsigned i = 0; i < 4; i++) {
     const AxiAccess& a = writes[writes.size() - 4 + i];
-    PCP_CHECK_EQ(a.addr, env.entry_addr(env.cpl, uint16_t(10 + i), kCplBytes), "address of a record in flight");
+    expect_eq(a.addr, env.entry_addr(env.cpl, uint16_t(10 + i), kCplBytes), "address of a record in flight");
   }
   if (!cpl_en_held) env.wr(PCP_CTRL, PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN);
 
@@ -130,18 +133,18 @@ void records_after_failure(bool cpl_en_held) {
     const size_t before = watch.b_resp.size();
     watch.release_one();
     wait_responses(watch, env, before + 1, "one record response");
-    PCP_CHECK_EQ(watch.b_resp.back().resp, responses[i], "record response let through");
+    expect_eq(watch.b_resp.back().resp, responses[i], "record response let through");
     const CplResponses model =
         count_responses(10, std::vector<uint8_t>(responses.begin(), responses.begin() + i + 1), cpl_en_held);
     char what[96];
     std::snprintf(what, sizeof what, "after response %u of the records 10 to 13", i + 1);
     test_state().context = what;
-    PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), model.prod, "CPL_PROD");
+    expect_eq(env.rd_ring(env.cpl, PCP_RING_PROD), model.prod, "CPL_PROD");
     const uint32_t irq = env.rd(PCP_IRQ_STATUS);
     const uint32_t cpl_expected = i == 0 ? PCP_IRQ_CPL : 0;
     const uint32_t err_expected = i == 1 ? PCP_IRQ_CPL_RING_ERR : 0;
-    PCP_CHECK_EQ(irq, cpl_expected | err_expected, "IRQ_STATUS raised by this response alone");
-    PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT, model.halt ? halt : 0, "CPL_HALT");
+    expect_eq(irq, cpl_expected | err_expected, "IRQ_STATUS raised by this response alone");
+    expect_eq(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT, model.halt ? halt : 0, "CPL_HALT");
     env.wr(PCP_IRQ_STATUS, 0xF);
   }
   test_state().context.clear();
@@ -150,14 +153,14 @@ void records_after_failure(bool cpl_en_held) {
   // the failed record and those behind it are written again at the same indices
   if (cpl_en_held) {
     env.wr(PCP_CTRL, PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN);
-    PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT, 0, "CPL_HALT with CPL_EN clear");
+    expect_eq(env.rd(PCP_STATUS) & PCP_STATUS_CPL_HALT, 0, "CPL_HALT with CPL_EN clear");
   }
   const uint64_t restart = env.tb.cycle();
   env.mem.hold_writes(0);
   env.wr(PCP_CTRL, 7);
   env.collect(4);
   env.wait_idle();
-  PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), 14, "CPL_PROD after CPL_EN is set again");
+  expect_eq(env.rd_ring(env.cpl, PCP_RING_PROD), 14, "CPL_PROD after CPL_EN is set again");
   check(!env.pending(), "jobs without records");
   const std::vector<AxiAccess> again = accesses(env, true, 0, restart);
   uint16_t index = 11;
@@ -166,7 +169,7 @@ void records_after_failure(bool cpl_en_held) {
           (unsigned long long)a.addr, index);
     index = uint16_t(index + a.beats * 16 / kCplBytes);
   }
-  PCP_CHECK_EQ(index, 14, "records written again up to index");
+  expect_eq(index, 14, "records written again up to index");
   for (uint16_t i = 10; i < 14; i++) {
     uint8_t image[kCplBytes];
     env.mem.read(env.entry_addr(env.cpl, i, kCplBytes), image, kCplBytes);
@@ -208,7 +211,7 @@ PCP_TEST(review_dr26_stop_reread_idle) {
   unsigned entries = 0;
   for (size_t i = log_start; i < env.mem.log().size(); i++)
     if (!env.mem.log()[i].write && env.mem.log()[i].id == 0) entries += env.mem.log()[i].beats * 16 / kDescBytes;
-  PCP_CHECK_EQ(entries, 4, "descriptors in the read in progress");
+  expect_eq(entries, 4, "descriptors in the read in progress");
   env.wr(PCP_CTRL, 7 | PCP_CTRL_STOP);
 
   // the address channel is slowed after the failure, so the re-read is owed for a while
@@ -240,9 +243,9 @@ PCP_TEST(review_dr26_stop_reread_idle) {
   check(!reads.empty(), "no re-read after the failed read");
   uint64_t reread_end = 0;
   if (!reads.empty()) {
-    PCP_CHECK_EQ(reads[0].addr, env.entry_addr(env.dec, 8, kDescBytes), "address of the re-read");
-    PCP_CHECK_EQ(reads[0].beats, kDescBytes / 16, "beats of the re-read");
-    PCP_CHECK_EQ(reads.size(), 1, "descriptor reads after the failed read");
+    expect_eq(reads[0].addr, env.entry_addr(env.dec, 8, kDescBytes), "address of the re-read");
+    expect_eq(reads[0].beats, kDescBytes / 16, "beats of the re-read");
+    expect_eq(reads.size(), 1, "descriptor reads after the failed read");
     for (const Response& r : watch.r_last)
       if (r.id == 0 && r.edge > reads[0].cycle && !reread_end) reread_end = r.edge;
   }
@@ -276,12 +279,12 @@ PCP_TEST(review_dr26_stop_reread_idle) {
 
   // job 8 ran once; 9 to 11 wait for STOP to clear
   env.collect(1);
-  PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), 9, "DEC_CONS with STOP set");
-  PCP_CHECK_EQ(env.rd(PCP_STATUS) & PCP_STATUS_DEC_HALT, 0, "DEC_HALT after a failed read of several descriptors");
+  expect_eq(env.rd_ring(env.dec, PCP_RING_CONS), 9, "DEC_CONS with STOP set");
+  expect_eq(env.rd(PCP_STATUS) & PCP_STATUS_DEC_HALT, 0, "DEC_HALT after a failed read of several descriptors");
   env.wr(PCP_CTRL, 7);
   env.collect(3);
   env.wait_idle();
-  PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), 12, "DEC_CONS after STOP is cleared");
+  expect_eq(env.rd_ring(env.dec, PCP_RING_CONS), 12, "DEC_CONS after STOP is cleared");
   check(!env.pending(), "jobs without records");
 }
 
@@ -347,7 +350,7 @@ PCP_TEST(review_dr27_slot_reuse) {
         const Completion& c = env.records[i].c;
         check(tags.insert(c.tag).second, "tag %08x completed twice", c.tag);
       }
-      PCP_CHECK_EQ(tags.size(), total, "distinct tags completed");
+      expect_eq(tags.size(), total, "distinct tags completed");
 
       // the case took place: a read of 4 to 7 failed, then one descriptor was read alone
       check(!watch.r_error.empty(), "no error response on the descriptor read");
@@ -360,10 +363,10 @@ PCP_TEST(review_dr27_slot_reuse) {
         if (!watch.r_error.empty() && a.cycle > watch.r_error.front().edge && !reread) {
           reread = a.addr;
           reread_cycle = a.cycle;
-          PCP_CHECK_EQ(a.beats, kDescBytes / 16, "beats of the first read after the failure");
+          expect_eq(a.beats, kDescBytes / 16, "beats of the first read after the failure");
         }
       }
-      PCP_CHECK_EQ(first_read, 4, "descriptors in the read that failed");
+      expect_eq(first_read, 4, "descriptors in the read that failed");
       const uint16_t reread_index = uint16_t(4 + (reread - env.dec.base) / kDescBytes);
       note("re-read of index %u", reread_index);
 
@@ -378,7 +381,7 @@ PCP_TEST(review_dr27_slot_reuse) {
           break;
         }
       env.wait_idle();
-      PCP_CHECK_EQ(env.rd_ring(env.dec, PCP_RING_CONS), 4 + total, "DEC_CONS at the end");
+      expect_eq(env.rd_ring(env.dec, PCP_RING_CONS), 4 + total, "DEC_CONS at the end");
     });
   }
   test_state().context.clear();
@@ -415,7 +418,7 @@ PCP_TEST(review_coalesce_full_ring) {
     if (cpl_cause(state, 1, k, 64, 0, uint16_t(k - 1), 0, size)) expected_at = k;
     state.waiting++;
   }
-  PCP_CHECK_EQ(expected_at, size, "record that sets the cause in the model");
+  expect_eq(expected_at, size, "record that sets the cause in the model");
 
   for (unsigned batch = 0; batch < batches; batch++) {
     char what[64];
@@ -433,17 +436,18 @@ PCP_TEST(review_coalesce_full_ring) {
     const uint64_t rise = watch.irq_rise.back();
     unsigned counted = 0;
     for (const Response& r : watch.b_resp) counted += r.id == 0 && r.resp == RESP_OKAY && r.edge < rise;
-    PCP_CHECK_EQ(counted, (batch + 1) * size, "records counted when irq_o rose");
-    PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), (batch + 1) * size, "CPL_PROD with the interrupt");
-    PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS), PCP_IRQ_CPL, "IRQ_STATUS");
+    expect_eq(counted, (batch + 1) * size, "records counted when irq_o rose");
+    expect_eq(env.rd_ring(env.cpl, PCP_RING_PROD), (batch + 1) * size, "CPL_PROD with the interrupt");
+    expect_eq(env.rd(PCP_IRQ_STATUS), PCP_IRQ_CPL, "IRQ_STATUS");
 
     // the handler clears the cause, then frees the ring
     env.wr(PCP_IRQ_STATUS, PCP_IRQ_CPL);
-    PCP_CHECK_EQ(env.drain(), size, "records read by the handler");
+    const unsigned read = env.drain();
+    expect_eq(read, size, "records read by the handler");
   }
   test_state().context.clear();
   env.collect(unsigned(env.dec_expect.size() + env.enc_expect.size()));
   env.wait_idle();
   check(!env.pending(), "jobs without records");
-  PCP_CHECK_EQ(watch.irq_rise.size(), batches, "interrupts");
+  expect_eq(watch.irq_rise.size(), batches, "interrupts");
 }
