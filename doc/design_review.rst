@@ -130,7 +130,7 @@ make target that runs it. A finding whose cover has not run yet says so.
      - Combining job J reads and writes back its sums with OKAY, then its result write gets SLVERR. Job J' fails on its LLR read and leaves the buffer untouched. Both records read DMA_ERROR with COMB_UNDEFINED clear, so software cannot tell whether to resubmit. A COMB_SG write-back whose second entry read fails leaves a partly written buffer with COMB_UNDEFINED clear.
      - high
      - The record carries COMB_WRITTEN when every write and list entry read of the write-back returned OKAY, and COMB_UNDEFINED when the write-back started and did not complete OK. A later failure keeps COMB_WRITTEN, and the two flags are never set together.
-     - ``review_dr23_result_write_error``, ``review_dr23_input_read_error``, ``review_dr23_writeback_list_error``, ``review_dr23_writeback_write_error`` and ``review_dr23_abort_sweep`` (``test-data``), each comparing FLAGS and the buffer with the model. ``review_dr23_result_write_error`` and ``review_dr23_abort_sweep`` fail on the current RTL, which never sets COMB_WRITTEN, and so do the OK combining jobs of the ``comb_`` tests.
+     - ``review_dr23_result_write_error``, ``review_dr23_input_read_error``, ``review_dr23_writeback_list_error``, ``review_dr23_writeback_write_error`` and ``review_dr23_abort_sweep`` (``test-data``), each comparing FLAGS and the buffer with the model, and ``comb_record_flags`` (``test-data``).
    * - DR-24
      - Encode jobs A, B and C at N = 32,768 back to back. B has entered 300 of its 512 words when its payload read fails, ENC_ABORT names it or its mask count differs from K. The pass pipeline waits for B's missing words, so A's tail never leaves and every later encode job hangs. If B's partial frame is instead dropped, its mask words stay behind and C is zeroed with B's mask.
      - high
@@ -155,9 +155,9 @@ make target that runs it. A finding whose cover has not run yet says so.
      - One walker serving every client could make a client that waits for buffer space, write backpressure or its own entry hold back another client's walk, a possible deadlock between an encode frame's payload list and the output list of the frame before it.
      - high
      - Every client has its own walker, and the entry reads of all walkers share read ID 7.
-     - ``review_independent_walkers`` (``test-data``): encode frames with payload and output lists beside combining jobs with input, combining and result lists, pieces of 16 to 64 bytes, read latency of 20 to 80 cycles and a slow write channel. It fails on the current RTL only for the missing COMB_WRITTEN of DR-23; outputs and sums are exact and nothing hangs.
+     - ``review_independent_walkers`` (``test-data``): encode frames with payload and output lists beside combining jobs with input, combining and result lists, pieces of 16 to 64 bytes, read latency of 20 to 80 cycles and a slow write channel, every output and sum exact with no hang. ``review_walkers_writes_held`` (``test-data``) refuses every write beat for 6,000 cycles and requires the next encode frame's payload list and a combining job's whole input list to be walked meanwhile.
    * - DR-29
      - COALESCE_COUNT larger than the completion ring with the timeout at zero. The ring fills and stalls both engines before the count is reached, so the CPL cause never fires and software that waits for the interrupt hangs.
      - high
      - The CPL cause is also set when at least one record is not yet signalled and the completion ring is full.
-     - ``review_coalesce_full_ring`` (``test-top``): COALESCE_COUNT of 64 on a ring of 8, three interrupts each with the eighth record. It fails on the current RTL, which raises no interrupt.
+     - ``review_coalesce_full_ring`` (``test-top``): COALESCE_COUNT of 64 on a ring of 8, three interrupts each with the eighth record.

@@ -557,6 +557,13 @@ backpressure on every channel, and reordering and interleaving across IDs.
        result lists, pieces of 16 to 64 bytes, read latency of 20 to 80
        cycles, WREADY 25 %, AWREADY 40 % and BVALID 30 %; every output and
        sum exact with no hang
+   * - ``review_walkers_writes_held``
+     - two N = 2,048 encode frames with payload and output lists and a
+       (1024, 512) combining job with every buffer in pieces of 16 to 64
+       bytes, WREADY held low for 6,000 cycles after the first encode
+       output burst; no record meanwhile, at least one payload read of the
+       second frame and a read of every LLR piece of the combining job, then
+       every output and sum exact
    * - ``cover_points``
      - runs last and fails unless every cover point below was hit
 
