@@ -4,18 +4,31 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
 FORMAL_RTL_queue_track := rtl/regs/pcp_queue_track.sv
 FORMAL_RTL_prof_cache  := rtl/prof/pcp_prof_cache.sv
+FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
+FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv \
+                          rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv
+FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv \
+                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_fe.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
 
-FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_BUILD)/$(proof).prove.result \
-                        $(FORMAL_BUILD)/$(proof).cover.result)
+# the smallest builds: N = 32 with 8 lanes for the list manager, and N = 64 with the 16 lanes
+# that the front end needs
+FORMAL_DEFS_list   := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+FORMAL_DEFS_llr_fe := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
+
+# the list manager proves the survivor order first, and its other properties assume it
+FORMAL_TASKS_list := prove_sort prove_paths cover
+
+FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
+                        $(FORMAL_BUILD)/$(proof).$(task).result))
 FORMAL_SIM_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/sim/%.result)
 
 # closing line over the result files of one target; a missing result counts as failed
@@ -44,15 +57,13 @@ formal-sim:
 	@-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_SIM_RESULTS)
 	@$(call FORMAL_SUMMARY,formal-sim,$(FORMAL_SIM_RESULTS))
 
-$(FORMAL_BUILD)/%.prove.result: FORCE
-	@formal/prove.sh $* prove $(FORMAL_BUILD) > $@ || true
-
-$(FORMAL_BUILD)/%.cover.result: FORCE
-	@formal/prove.sh $* cover $(FORMAL_BUILD) > $@ || true
+# one task of one proof, named PROOF.TASK
+$(FORMAL_BUILD)/%.result: FORCE
+	@formal/prove.sh $(basename $*) $(patsubst .%,%,$(suffix $*)) $(FORMAL_BUILD) > $@ || true
 
 # a run passes when the simulator exits cleanly after the testbench's closing line
 $(FORMAL_BUILD)/sim/%.result: FORCE
-	@if $(SIM) +incdir+rtl rtl/pcp_pkg.sv $(FORMAL_RTL_$*) formal/pcp_$*_props.sv \
+	@if $(SIM) +incdir+rtl $(FORMAL_DEFS_$*) rtl/pcp_pkg.sv $(FORMAL_RTL_$*) formal/pcp_$*_props.sv \
 	    formal/pcp_$*_props_tb.sv --top pcp_$*_props_tb --seed $(FORMAL_SEED) \
 	    > $(FORMAL_BUILD)/sim/$*.log 2>&1 && grep -q '^$*: ' $(FORMAL_BUILD)/sim/$*.log; then \
 	  echo "$* sim: PASS, $$(grep '^$*: ' $(FORMAL_BUILD)/sim/$*.log | tail -n 1 | cut -d' ' -f2-)"; \
