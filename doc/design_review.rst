@@ -3,6 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and a second reading of the plan followed.
+The descriptor prefetch, the completion writes in flight, the open write
+transfers, the encoder's overlapped frames and the combining write-back were
+reviewed after they were built, against the requirements and the
+specifications without the RTL (DR-23 to DR-29).
 Each finding below was worked as a concrete case and fixed in the plan or the
 design. The last column names the test or run that covers the case, with the
 make target that runs it. A finding whose cover has not run yet says so.
@@ -135,7 +139,7 @@ make target that runs it. A finding whose cover has not run yet says so.
      - Encode jobs A, B and C at N = 32,768 back to back. B has entered 300 of its 512 words when its payload read fails, ENC_ABORT names it or its mask count differs from K. The pass pipeline waits for B's missing words, so A's tail never leaves and every later encode job hangs. If B's partial frame is instead dropped, its mask words stay behind and C is zeroed with B's mask.
      - high
      - A frame whose input ends early is completed with filler words at one word a cycle, its mask words are drained, and nothing of it is written.
-     - ``review_dr24_early_end`` (``test-data``): the three causes at N = 32,768 and N = 1,024, A and C against the model and the galois reference, B's status and its output buffer unchanged with no write burst into it.
+     - ``review_dr24_early_end`` (``test-data``): the three causes at N = 32,768 and N = 1,024, A and C against the model and the galois reference, B's status and its output buffer unchanged with no write burst into it. The early-end tests of ``test-enc`` add the mask read error at N_MAX, 256, 32 and mixed lengths, with cancelled reads held for 3,000 cycles so that a halted pass pipeline shows.
    * - DR-25
      - CPL_PROD = 10 with records 10 to 13 in flight. Software clears CPL_EN, and the responses are OKAY, SLVERR, OKAY, OKAY. One rule gave CPL_PROD = 11, another counted every OKAY after CPL_EN was cleared and gave 13, with the record at 11 stale and 12 and 13 written twice later.
      - high
