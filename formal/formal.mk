@@ -4,7 +4,7 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= 2
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe dma_wr
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
@@ -18,6 +18,9 @@ FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
+FORMAL_RTL_dma_wr      := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
+                          rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rr.sv rtl/dma/pcp_dma_wr_ch.sv \
+                          rtl/dma/pcp_dma_wr.sv
 
 # the smallest builds: N = 32 with 8 lanes for the list manager, and N = 64 with the 16 lanes
 # that the front end needs
@@ -26,6 +29,9 @@ FORMAL_DEFS_llr_fe := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
 
 # the list manager proves the survivor order first, and its other properties assume it
 FORMAL_TASKS_list := prove_sort prove_paths cover
+
+# the write side closes only as a bounded proof
+FORMAL_TASKS_dma_wr := bmc cover
 
 FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
                         $(FORMAL_BUILD)/$(proof).$(task).result))
