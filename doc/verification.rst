@@ -710,8 +710,9 @@ Proofs, coverage and mutants
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
 completion writer, the list manager and the channel buffers of the LLR front
-end. Every proof is a full proof, by PDR or by k-induction, and each has a
-cover run that shows its constraints still reach the interesting cases.
+end, and checks the DMA write side to a bounded depth. Every other proof is a
+full proof, by PDR or by k-induction. Each has a cover run that shows its
+constraints still reach the interesting cases.
 ``make formal-sim`` runs the same properties as concurrent assertions under
 random stimulus, and fails when its stimulus reaches a cover too rarely.
 
@@ -815,9 +816,69 @@ completion writer (``free_a``).
      - a combining read is requested only when no combining write-back is in
        progress and none of its writes awaits a response
 
-The DMA write engine is not proved here, nor is the DMA's own hold of
-combining reads while combining writes are outstanding. The run times below
-are those of ``make formal`` with ``FORMAL_JOBS=2``.
+The DMA write side is checked in ``pcp_dma_wr`` with its four channels, their
+scatter-list walkers, burst splitters and write buffers, at the real sizes,
+because the package fixes them. Two clients are active, the completion writer
+and the combining write-back, so requests from both meet at the address
+arbiter, the data channel and the response path. Requests, beats, list
+entries, done handshakes, AWREADY, WREADY and write responses are free, under
+these contracts only:
+
+* a request or beat that is raised stays raised and unchanged until it is
+  taken, a request has a length other than zero, and the next request is
+  raised only once the last beat of the previous one has been taken
+* a transfer of L bytes has exactly ceil(L / 16) beats, and only its final
+  beat is marked last
+* a list fetch is granted only when asked for, one at a time, and an entry
+  returns only to the client with a fetch in progress
+* a write response comes, in order on its ID, only for a burst whose address
+  has been taken and whose last data beat has been written
+
+The properties name the transfer of each burst by the slot that the channel
+queued it with, so a channel that gives a burst the slot of the wrong open
+transfer is caught only when that slot is closed (``issue_open_a``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``w_owned_a``, ``w_beats_a``
+     - every W beat follows an issued AW, and WLAST is set exactly on the
+       beat whose index equals that AW's AWLEN, so each burst carries
+       AWLEN + 1 beats
+   * - ``burst_limit_a``, ``w_room_a``
+     - at most 8 write bursts are outstanding from their AW to their
+       response
+   * - ``open_limit_a``
+     - at most 4 transfers are open per client
+   * - ``done_open_a``, ``done_input_a``
+     - a done report is raised only for an open transfer, never for the
+       transfer whose beats are still being taken
+   * - ``done_answered_a``
+     - the done report of the oldest open transfer is raised only once every
+       issued burst of that transfer has its response, so reports come in
+       request order, one per transfer
+   * - ``issue_open_a``
+     - a burst is issued only for a transfer that is open
+   * - ``comb_busy_a``
+     - the busy signal of the combining client is raised while it has an
+       open transfer or an issued burst without its response
+
+The write side does not close by k-induction at these sizes, so it is a
+bounded proof of depth 17 from reset, with ABC's bmc3. Its cover run reaches
+a burst issued while both clients have bursts outstanding at step 10, a
+combining done report while the completion writer has bursts outstanding and
+another combining transfer open at step 9, a done report with DMA_ERROR at
+step 6 and four open transfers of one client at step 15, so every collision
+of two clients, and the fourth open transfer, lies within the depth. A fault
+that needs more than 17 cycles from reset, such as one at the eighth
+outstanding burst, is found only by ``make formal-sim``. The hold of
+combining reads in ``pcp_dma`` (``comb_hold``) is not proved. It is the OR
+of the combining client's raised request and the busy signal above.
+
+The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -843,6 +904,10 @@ are those of ``make formal`` with ``FORMAL_JOBS=2``.
      - smtbmc with yices
      - k-induction, 4
      - 1 s
+   * - ``dma_wr`` bmc
+     - ABC bmc3
+     - bounded, 17
+     - DMA_WR_TIME
 
 ``make coverage`` builds the Verilator suites with line and branch coverage
 and reports the RTL alone, per unit and in total, with the exclusions of
