@@ -866,15 +866,20 @@ transfer is caught only when that slot is closed (``issue_open_a``).
      - the busy signal of the combining client is raised while it has an
        open transfer or an issued burst without its response
 
-The write side does not close by k-induction at these sizes, so it is a
-bounded proof of depth 17 from reset, with ABC's bmc3. Its cover run reaches
+The write side is a bounded proof of depth 17 from reset, with ABC's bmc3.
+k-induction at depth 4 fails on ``w_room_a`` from an unreachable state, and
+the invariants that would tie the property model to the channels' own
+counters and queues have not been written. Its cover run reaches
 a burst issued while both clients have bursts outstanding at step 10, a
 combining done report while the completion writer has bursts outstanding and
 another combining transfer open at step 9, a done report with DMA_ERROR at
 step 6 and four open transfers of one client at step 15, so every collision
-of two clients, and the fourth open transfer, lies within the depth. A fault
-that needs more than 17 cycles from reset, such as one at the eighth
-outstanding burst, is found only by ``make formal-sim``. The hold of
+of two clients, and the fourth open transfer, lies within the depth. Eight
+outstanding bursts are first reached at step 17, so ``burst_limit_a`` and
+``w_room_a`` are checked by the proof only below the limit. The limit itself
+is checked by ``make formal-sim``, whose stimulus holds 8 bursts outstanding
+in most of its cycles, as is any other fault that needs more than 17 cycles
+from reset. The hold of
 combining reads in ``pcp_dma`` (``comb_hold``) is not proved. It is the OR
 of the combining client's raised request and the busy signal above.
 
@@ -907,7 +912,7 @@ The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
    * - ``dma_wr`` bmc
      - ABC bmc3
      - bounded, 17
-     - DMA_WR_TIME
+     - 91 s
 
 ``make coverage`` builds the Verilator suites with line and branch coverage
 and reports the RTL alone, per unit and in total, with the exclusions of

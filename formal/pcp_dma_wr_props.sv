@@ -424,6 +424,8 @@ module pcp_dma_wr_props
     done_fire[WR_COMB] && (tag_count[WR_CPL] != '0) && (open_q[WR_COMB] > WR_OPEN_W'(1)));
   error_done_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     done_fire[WR_CPL] && (done_status_o[WR_CPL] == ST_DMA_ERROR));
+  eight_outstanding_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    outstanding_q == COUNT_W'(WR_OUTSTANDING));
   four_open_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     open_q[WR_CPL] == WR_OPEN_W'(WR_OPEN_MAX));
 `else
