@@ -867,21 +867,24 @@ transfer is caught only when that slot is closed (``issue_open_a``).
        open transfer or an issued burst without its response
 
 The write side is a bounded proof of depth 17 from reset, with ABC's bmc3.
-k-induction at depth 4 fails on ``w_room_a`` from an unreachable state, and
+k-induction at depth 4 does not close (its step fails on ``w_room_a``), and
 the invariants that would tie the property model to the channels' own
-counters and queues have not been written. Its cover run reaches
-a burst issued while both clients have bursts outstanding at step 10, a
-combining done report while the completion writer has bursts outstanding and
-another combining transfer open at step 9, a done report with DMA_ERROR at
-step 6 and four open transfers of one client at step 15, so every collision
-of two clients, and the fourth open transfer, lies within the depth. Eight
-outstanding bursts are first reached at step 17, so ``burst_limit_a`` and
-``w_room_a`` are checked by the proof only below the limit. The limit itself
-is checked by ``make formal-sim``, whose stimulus holds 8 bursts outstanding
-in most of its cycles, as is any other fault that needs more than 17 cycles
-from reset. The hold of
-combining reads in ``pcp_dma`` (``comb_hold``) is not proved. It is the OR
-of the combining client's raised request and the busy signal above.
+counters and queues have not been written. The cover run reaches a done
+report with DMA_ERROR at step 6, a combining done report while the
+completion writer has bursts outstanding and another combining transfer is
+open at step 9, a burst issued while both clients have bursts outstanding at
+step 10 and four open transfers of one client at step 15. These collisions of
+the two clients, and the fourth open transfer, lie within the depth.
+
+Eight outstanding bursts are first reached at step 17, past the depth, so
+``burst_limit_a``, ``w_room_a`` and ``open_limit_a`` are checked by the proof
+only below their limits. A copy that lets a ninth burst through, or a fifth
+transfer open, passes the proof and fails ``make formal-sim``, whose stimulus
+holds 8 bursts outstanding, and 4 combining transfers open, in most of its
+cycles. Any other fault that needs more than 17 cycles from reset is likewise
+left to the simulator run. The hold of combining reads in ``pcp_dma``
+(``comb_hold``) is not proved. It is the OR of the combining client's raised
+request and the busy signal above.
 
 The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
 
@@ -912,7 +915,7 @@ The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
    * - ``dma_wr`` bmc
      - ABC bmc3
      - bounded, 17
-     - 91 s
+     - 100 s
 
 ``make coverage`` builds the Verilator suites with line and branch coverage
 and reports the RTL alone, per unit and in total, with the exclusions of
