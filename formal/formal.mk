@@ -2,7 +2,7 @@
 # in the simulator under random stimulus
 
 FORMAL_BUILD  := $(BUILD)/formal
-FORMAL_JOBS   ?= 2
+FORMAL_JOBS   ?= $(JOBS)
 FORMAL_SEED   ?= 1
 FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe dma_wr
 
