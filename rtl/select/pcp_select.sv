@@ -52,10 +52,7 @@ module pcp_select
 
   localparam int unsigned CNT_W = LANES_LOG2 + 1;
   localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2;
-  localparam int unsigned LINE_WORDS = AXI_DATA_W / LANES;
-  localparam int unsigned LW_W = (LINE_WORDS > 1) ? $clog2(LINE_WORDS) : 1;
   localparam int unsigned LINE_ADDR_W = N_MAX_LOG2 - $clog2(AXI_DATA_W);
-  localparam int unsigned LINES = 1 << LINE_ADDR_W;
   localparam int unsigned EXTRACT_LAT = 5;
   localparam int unsigned FIFO_DEPTH = CW_RD_LAT + EXTRACT_LAT + 2;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -92,9 +89,9 @@ module pcp_select
   logic [WORD_IDX_W:0] words;
   logic [LANES-1:0]  lane_valid;
 
-  // list jobs try the paths in rank order until one passes the crc, then rank 0 once more
-  path_t             rank_q;
-  logic              retry_q;
+  // list jobs
+  path_t             rank;
+  logic              retry;
   logic [31:0]       mark_q;
   logic              final_pass;
   logic              crc_done;
@@ -144,7 +141,7 @@ module pcp_select
                         ((inflight_q + fifo_count) < FIFO_CNT_W'(FIFO_DEPTH));
   assign cw_rd_en_o   = rd_issue;
   assign cw_rd_addr_o = CW_ADDR_W'(rd_next_q);
-  assign cw_rd_rank_o = rank_q;
+  assign cw_rd_rank_o = rank;
   assign mask_rd_en_o   = mask_en_q;
   assign mask_rd_addr_o = mask_addr_q;
 
@@ -236,65 +233,61 @@ module pcp_select
     .count_o     (fifo_count)
   );
 
-  // payload packing and crc
-  logic               pack_in_ready;
-  logic               pack_empty;
-  logic               pack_out_ready;
-  logic [LANES-1:0]   pack_out_word;
-  logic [CNT_W-1:0]   pack_out_bits;
-  logic [CRC_MAX-1:0] window;
-  logic               crc_on;
-  logic               crc_ready;
-  logic               crc_idle;
-  logic [CRC_MAX-1:0] crc_value;
-  logic               pack_clear;
+  // payload packing and crc check
+  logic             pack_in_ready;
+  logic             pack_empty;
+  logic             pack_out_taken;
+  logic [LANES-1:0] pack_out_word;
+  logic             crc_on;
+  logic             crc_idle;
+  logic             crc_match;
+  logic             pack_clear;
 
-  assign crc_on         = (tok_q.job.crc_len != '0);
-  assign pack_clear     = take || fifo_flush || restart;
-  assign fifo_pop       = (state_q == A_RUN) && fifo_out_valid && pack_in_ready;
-  assign pack_out_ready = !crc_on || crc_ready;
+  assign crc_on     = (tok_q.job.crc_len != '0);
+  assign pack_clear = take || fifo_flush || restart;
+  assign fifo_pop   = (state_q == A_RUN) && fifo_out_valid && pack_in_ready;
 
-  pcp_sel_pack u_pack (
+  pcp_sel_crc u_crc (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .clear_i       (pack_clear),
+    .init_i        ((take && job_i.status == ST_OK && job_i.job.crc_len != '0) || restart),
+    .init_poly_i   (restart ? tok_q.job.crc_poly : job_i.job.crc_poly),
+    .init_len_i    (restart ? tok_q.job.crc_len : job_i.job.crc_len),
+    .init_seed_i   (restart ? tok_q.job.crc_init : job_i.job.crc_init),
+    .crc_len_i     (tok_q.job.crc_len),
     .payload_len_i (payload_len),
+    .clear_i       (pack_clear),
     .in_valid_i    (fifo_pop),
     .in_ready_o    (pack_in_ready),
     .in_bits_i     (fifo_out.bits),
     .in_count_i    (fifo_out.count),
     .tail_i        (state_q == A_TAIL),
     .empty_o       (pack_empty),
-    .out_valid_o   (pack_out_valid),
-    .out_ready_i   (pack_out_ready),
-    .out_word_o    (pack_out_word),
-    .out_bits_o    (pack_out_bits),
-    .window_o      (window)
+    .word_valid_o  (pack_out_valid),
+    .word_taken_o  (pack_out_taken),
+    .word_o        (pack_out_word),
+    .idle_o        (crc_idle),
+    .match_o       (crc_match)
   );
 
-  pcp_crc_par #(
-    .WIDTH(LANES)
-  ) u_crc (
+  // path choice
+  assign crc_done = (state_q == A_CRC) && (!crc_on || crc_idle);
+
+  pcp_sel_path u_path (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .init_i       ((take && job_i.status == ST_OK && job_i.job.crc_len != '0) || restart),
-    .poly_i       (restart ? tok_q.job.crc_poly : job_i.job.crc_poly),
-    .len_i        (restart ? tok_q.job.crc_len : job_i.job.crc_len),
-    .seed_i       (restart ? tok_q.job.crc_init : job_i.job.crc_init),
-    .data_valid_i (crc_on && pack_out_valid),
-    .data_ready_o (crc_ready),
-    .data_i       (pack_out_word),
-    .data_bits_i  (pack_out_bits),
-    .idle_o       (crc_idle),
-    .crc_o        (crc_value)
+    .take_i       (take),
+    .paths_i      (tok_q.paths),
+    .crc_on_i     (crc_on),
+    .check_done_i (crc_done),
+    .match_i      (crc_match),
+    .aborted_i    (aborted),
+    .hold_i       (adapt_retry),
+    .rank_o       (rank),
+    .retry_o      (retry),
+    .final_pass_o (final_pass),
+    .restart_o    (restart)
   );
-
-  logic crc_match;
-
-  // a pass is known to be the last one when no other rank can follow it
-  assign final_pass = (tok_q.paths <= 4'd1) || !crc_on || retry_q;
-  assign crc_done   = (state_q == A_CRC) && (!crc_on || crc_idle);
-  assign restart    = crc_done && !final_pass && !crc_match && !aborted;
 
   // a failing first attempt of an adaptive job goes back to the core and writes nothing
   assign adapt_retry   = crc_done && adapt_first && crc_on && !crc_match && !aborted;
@@ -320,94 +313,29 @@ module pcp_select
     .decide_retry_o (decide_retry_o)
   );
 
-  always_comb begin
-    crc_match = 1'b1;
-    for (int j = 0; j < CRC_MAX; j++) begin
-      if (5'(j) < tok_q.job.crc_len && crc_value[j] != window[CRC_MAX-1-j]) begin
-        crc_match = 1'b0;
-      end
-    end
-  end
-
   // result lines of 128 bits
-  logic                          line_in;
-  logic [LANES-1:0]              line_word;
-  logic [LINE_WORDS-1:0][LANES-1:0] line_q;
-  logic [LW_W-1:0]               lw_q;
-  logic [LINE_ADDR_W-1:0]        line_idx_q;
-  logic                          line_full;
-  logic                          line_flush;
-  logic                          res_wr_en_q;
-  logic [LINE_ADDR_W-1:0]        res_wr_addr_q;
-  beat_t                         res_wr_data_q;
-  logic [LINE_WORDS-1:0][LANES-1:0] line_next;
-
-  assign line_in   = tok_q.job.flags.out_codeword ? fifo_pop :
-                     (pack_out_valid && pack_out_ready && state_q != A_DRAIN);
-  assign line_word = tok_q.job.flags.out_codeword ? fifo_out.cw : pack_out_word;
-  assign line_full = (32'(lw_q) == LINE_WORDS - 1);
-  assign line_flush = (state_q == A_FLUSH) && (lw_q != '0);
-
-  always_comb begin
-    line_next = line_q;
-    line_next[lw_q] = line_word;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lw_q        <= '0;
-      line_idx_q  <= '0;
-      res_wr_en_q <= 1'b0;
-    end else if (take || restart) begin
-      lw_q        <= '0;
-      line_idx_q  <= '0;
-      res_wr_en_q <= 1'b0;
-    end else begin
-      res_wr_en_q <= (line_in && line_full) || line_flush;
-      if (line_in) begin
-        lw_q <= line_full ? '0 : lw_q + 1'b1;
-        if (line_full) begin
-          line_idx_q <= line_idx_q + 1'b1;
-        end
-      end else if (line_flush) begin
-        lw_q       <= '0;
-        line_idx_q <= line_idx_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take || restart || (line_in && line_full) || line_flush) begin
-      line_q <= '0;
-    end else if (line_in) begin
-      line_q <= line_next;
-    end
-    if (line_in && line_full) begin
-      res_wr_addr_q <= line_idx_q;
-      res_wr_data_q <= line_next;
-    end else if (line_flush) begin
-      res_wr_addr_q <= line_idx_q;
-      res_wr_data_q <= line_q;
-    end
-  end
-
+  logic                   line_in;
+  logic [LANES-1:0]       line_word;
+  logic                   res_wr_en;
   logic                   res_rd_en;
   logic [LINE_ADDR_W-1:0] res_rd_addr;
   beat_t                  res_rd_data;
 
-  pcp_ram_1r1w #(
-    .DEPTH   (LINES),
-    .WIDTH   (AXI_DATA_W),
-    .OUT_REG (1'b1)
-  ) u_result_ram (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .wr_en_i   (res_wr_en_q),
-    .wr_addr_i (res_wr_addr_q),
-    .wr_data_i (res_wr_data_q),
-    .rd_en_i   (res_rd_en),
-    .rd_addr_i (res_rd_addr),
-    .rd_data_o (res_rd_data)
+  assign line_in   = tok_q.job.flags.out_codeword ? fifo_pop :
+                     (pack_out_taken && state_q != A_DRAIN);
+  assign line_word = tok_q.job.flags.out_codeword ? fifo_out.cw : pack_out_word;
+
+  pcp_sel_line u_line (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (take || restart),
+    .in_valid_i (line_in),
+    .in_word_i  (line_word),
+    .flush_i    (state_q == A_FLUSH),
+    .wr_en_o    (res_wr_en),
+    .rd_en_i    (res_rd_en),
+    .rd_addr_i  (res_rd_addr),
+    .rd_data_o  (res_rd_data)
   );
 
   // job control
@@ -423,8 +351,6 @@ module pcp_select
       uses_q     <= 1'b0;
       cycles_q   <= '0;
       counting_q <= 1'b0;
-      rank_q     <= '0;
-      retry_q    <= 1'b0;
       mark_q     <= '0;
     end else begin
       if (res_free) begin
@@ -438,8 +364,6 @@ module pcp_select
           if (take) begin
             rd_next_q  <= '0;
             released_q <= 1'b0;
-            rank_q     <= '0;
-            retry_q    <= 1'b0;
             if (job_i.status == ST_OK) begin
               res_busy_q <= 1'b1;
               uses_q     <= 1'b1;
@@ -484,13 +408,7 @@ module pcp_select
             state_q    <= A_HOLD;
           end else if (restart) begin
             rd_next_q <= '0;
-            if (32'(rank_q) + 1 < 32'(tok_q.paths)) begin
-              rank_q <= rank_q + 1'b1;
-            end else begin
-              rank_q  <= '0;
-              retry_q <= 1'b1;
-            end
-            state_q <= A_RUN;
+            state_q   <= A_RUN;
           end else if (crc_done && !final_pass && !crc_match) begin
             counting_q <= 1'b0;
             state_q    <= A_DRAIN;
@@ -511,8 +429,6 @@ module pcp_select
           if (take) begin
             rd_next_q  <= '0;
             released_q <= 1'b0;
-            rank_q     <= '0;
-            retry_q    <= 1'b0;
             if (job_i.status == ST_OK) begin
               cycles_q   <= resume_cycles;
               counting_q <= 1'b1;
@@ -540,7 +456,7 @@ module pcp_select
     end else begin
       case (state_q)
         A_CRC: begin
-          tok_q.crc_ok        <= crc_on && crc_match && !retry_q;
+          tok_q.crc_ok        <= crc_on && crc_match && !retry;
           tok_q.select_cycles <= final_pass ? cycles_q : mark_q;
         end
         A_DRAIN: begin
@@ -626,22 +542,18 @@ module pcp_select
   `PCP_ASSERT(retry_writes_nothing_a,
               !(handoff_push && adapt_first && !tok_q.crc_ok && !aborted && tok_q.status == ST_OK),
               clk_i, rst_ni)
-  `PCP_ASSERT(result_write_owned_a, !res_wr_en_q || res_busy_q, clk_i, rst_ni)
+  `PCP_ASSERT(result_write_owned_a, !res_wr_en || res_busy_q, clk_i, rst_ni)
   `PCP_ASSERT(free_when_busy_a, !res_free || res_busy_q, clk_i, rst_ni)
   `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words, clk_i, rst_ni)
-  `PCP_ASSERT(line_in_range_a, !res_wr_en_q || 32'(res_wr_addr_q) < LINES, clk_i, rst_ni)
   `PCP_ASSERT(release_once_a, !(sel_release_o && released_q), clk_i, rst_ni)
   `PCP_ASSERT(no_read_after_release_a, !(cw_rd_en_o && released_q), clk_i, rst_ni)
   `PCP_ASSERT(inflight_range_a, inflight_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
-  `PCP_ASSERT(rank_range_a, !cw_rd_en_o || tok_q.paths <= 4'd1 || 4'(rank_q) < tok_q.paths, clk_i,
+  `PCP_ASSERT(rank_range_a, !cw_rd_en_o || tok_q.paths <= 4'd1 || 4'(rank) < tok_q.paths, clk_i,
               rst_ni)
   `PCP_ASSERT(restart_quiet_a, !restart || (inflight_q == '0 && !fifo_out_valid && pack_empty),
               clk_i, rst_ni)
-  `PCP_ASSERT(single_rank_a,
-              (state_q == A_IDLE) || tok_q.paths > 4'd1 || (rank_q == '0 && !retry_q), clk_i,
-              rst_ni)
-  `PCP_COVER(list_retry_c, restart && retry_q == 1'b0 && 32'(rank_q) + 1 == 32'(tok_q.paths),
-             clk_i, rst_ni)
+  `PCP_ASSERT(single_rank_a, (state_q == A_IDLE) || tok_q.paths > 4'd1 || (rank == '0 && !retry),
+              clk_i, rst_ni)
 
 endmodule

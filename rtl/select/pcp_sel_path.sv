@@ -1,0 +1,55 @@
+`include "pcp_assert.svh"
+
+module pcp_sel_path
+  import pcp_pkg::*;
+  import pcp_core_pkg::path_t;
+(
+  input  logic       clk_i,
+  input  logic       rst_ni,
+
+  // a new job or retried attempt starts at rank 0
+  input  logic       take_i,
+  input  logic [3:0] paths_i,
+  input  logic       crc_on_i,
+
+  // outcome of the crc check of the current pass
+  input  logic       check_done_i,
+  input  logic       match_i,
+  input  logic       aborted_i,
+  input  logic       hold_i,
+
+  output path_t      rank_o,
+  output logic       retry_o,
+  output logic       final_pass_o,
+  output logic       restart_o
+);
+
+  path_t rank_q;
+  logic  retry_q;
+
+  // the paths are tried in rank order until one passes the crc, then rank 0 once more
+  assign final_pass_o = (paths_i <= 4'd1) || !crc_on_i || retry_q;
+  assign restart_o    = check_done_i && !final_pass_o && !match_i && !aborted_i;
+  assign rank_o       = rank_q;
+  assign retry_o      = retry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_q  <= '0;
+      retry_q <= 1'b0;
+    end else if (take_i) begin
+      rank_q  <= '0;
+      retry_q <= 1'b0;
+    end else if (restart_o && !hold_i) begin
+      if (32'(rank_q) + 1 < 32'(paths_i)) begin
+        rank_q <= rank_q + 1'b1;
+      end else begin
+        rank_q  <= '0;
+        retry_q <= 1'b1;
+      end
+    end
+  end
+
+  `PCP_COVER(list_retry_c, restart_o && !retry_q && 32'(rank_q) + 1 == 32'(paths_i), clk_i, rst_ni)
+
+endmodule
