@@ -41,6 +41,9 @@ module pcp_dma_sg
   logic      more_q;
   logic      pending_q;
 
+  logic      entry_valid_q;
+  logic      entry_err_q;
+  piece_t    entry_q;
   logic      entry_ok;
   logic      entry_covers;
   xfer_len_t entry_take;
@@ -58,20 +61,38 @@ module pcp_dma_sg
                          (piece_count < PIECE_CNT_W'(PIECE_DEPTH));
   assign fetch_addr_o  = {list_q[AXI_ADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
 
-  assign entry_left   = {1'b0, remain_q} - {1'b0, entry_i.len};
-  assign entry_covers = entry_left[XFER_LEN_W] || (entry_left == '0);
-  assign entry_take   = entry_covers ? remain_q : entry_i.len;
-  assign entry_ok     = entry_valid_i && !stop_i && !entry_err_i && (entry_i.len != '0) &&
-                        (entry_covers || !entry_i.last);
+  // entries are registered ahead of the length arithmetic, which is too long a path from the
+  // read data of a far walker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+      entry_err_q   <= 1'b0;
+    end else begin
+      entry_valid_q <= entry_valid_i;
+      entry_err_q   <= entry_err_i;
+    end
+  end
 
-  assign dma_error_o = entry_valid_i && !stop_i && entry_err_i;
-  assign sg_error_o  = entry_valid_i && !stop_i && !entry_err_i &&
-                       ((entry_i.len == '0) || (!entry_covers && entry_i.last));
+  always_ff @(posedge clk_i) begin
+    if (entry_valid_i) begin
+      entry_q <= '{addr: entry_i.addr, len: entry_i.len, last: entry_i.last};
+    end
+  end
+
+  assign entry_left   = {1'b0, remain_q} - {1'b0, entry_q.len};
+  assign entry_covers = entry_left[XFER_LEN_W] || (entry_left == '0);
+  assign entry_take   = entry_covers ? remain_q : entry_q.len;
+  assign entry_ok     = entry_valid_q && !stop_i && !entry_err_q && (entry_q.len != '0) &&
+                        (entry_covers || !entry_q.last);
+
+  assign dma_error_o = entry_valid_q && !stop_i && entry_err_q;
+  assign sg_error_o  = entry_valid_q && !stop_i && !entry_err_q &&
+                       ((entry_q.len == '0) || (!entry_covers && entry_q.last));
 
   // pieces in list order
   assign piece_push  = start_i ? !req_i.sg : entry_ok;
   assign piece_in    = start_i ? '{addr: req_i.addr, len: req_i.len, last: 1'b1} :
-                                 '{addr: entry_i.addr, len: entry_take, last: entry_covers};
+                                 '{addr: entry_q.addr, len: entry_take, last: entry_covers};
   assign piece_flush = stop_i && !start_i;
 
   pcp_fifo #(
@@ -108,7 +129,7 @@ module pcp_dma_sg
         if (fetch_grant_i) begin
           list_q <= list_q + AXI_ADDR_W'(SG_ENTRY_BYTES);
         end
-        if (entry_valid_i) begin
+        if (entry_valid_q) begin
           more_q <= entry_ok && !entry_covers;
         end
         if (entry_ok) begin
@@ -124,7 +145,7 @@ module pcp_dma_sg
       pending_q <= 1'b0;
     end else if (fetch_grant_i) begin
       pending_q <= 1'b1;
-    end else if (entry_valid_i) begin
+    end else if (entry_valid_q) begin
       pending_q <= 1'b0;
     end
   end
@@ -133,6 +154,7 @@ module pcp_dma_sg
   `PCP_ASSERT(start_len_a, start_i |-> (req_i.len != '0), clk_i, rst_ni)
   `PCP_ASSERT(grant_valid_a, fetch_grant_i |-> fetch_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(entry_pending_a, entry_valid_i |-> pending_q, clk_i, rst_ni)
+  `PCP_ASSERT(entry_single_a, entry_valid_i |-> !entry_valid_q, clk_i, rst_ni)
   `PCP_ASSERT(piece_room_a, piece_push |-> piece_room, clk_i, rst_ni)
   `PCP_ASSERT(start_empty_a, start_i |-> (piece_count == '0), clk_i, rst_ni)
   `PCP_ASSERT(past_last_a, fetch_grant_i |-> more_q, clk_i, rst_ni)
