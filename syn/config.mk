@@ -22,3 +22,7 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 20
 export PLACE_DENSITY    ?= 0.60
+
+# hold repair aims past zero because the clock tree is deeper than the 100 ps minimum input
+# delay, which left input-to-register paths short at the fast corner
+export HOLD_SLACK_MARGIN ?= 60
