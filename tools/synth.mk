@@ -24,12 +24,28 @@ SYNTH_FLAGS = $(SYNTH_LIBS) --sdc $(LAYOUT_SDC) \
 SYNTH_DIR := $(BUILD)/synth
 PNR_DIR   := $(BUILD)/pnr
 
+# the full design through tools/synth.tcl with the units kept; estimate.txt holds the latest paths
+# and paths_<unit>.txt the worst endpoints of each unit. Synthesis trades any slack it is not asked
+# for against area, so the build aims SYNTH_MARGIN (ps) inside the clock, and every path has that
+# much more slack at 3.0 ns than FLOW-040 states.
+SYNTH_UNITS  := pcp_regs pcp_queue pcp_irq pcp_prof pcp_llr_fe pcp_dec_core pcp_select pcp_enc pcp_dma
+SYNTH_MARGIN ?= 150
+
 .PHONY: synth pnr
 synth:
+	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	gatesyn --top $(TOP) $(SYNTH_FLAGS) $(DEFINES_default) -f $(RTL_F) \
-	  --stat $(SYNTH_DIR)/stat.txt -o $(SYNTH_DIR)/$(TOP).v 2>&1 | tee $(SYNTH_DIR)/synth.log
+	SYNTH_LIB_FILES="$(call flow_var,LIB_FILES)" SYNTH_DONT_USE="$(call flow_var,DONT_USE_CELLS)" \
+	  SYNTH_DEFINES="PCP_MACROS $(DEFINES_default:-D%=%)" SYNTH_THREADS=$(JOBS) SYNTH_MARGIN=$(SYNTH_MARGIN) \
+	  gatesyn tools/synth.tcl $(TOP) $(RTL_F) $(LAYOUT_SDC) $(SYNTH_DIR) "$(SYNTH_UNITS)" \
+	  2>&1 | tee $(SYNTH_DIR)/synth.log
+	@grep -E '^(Module|Path from)' $(SYNTH_DIR)/estimate.txt | cut -c1-240
+	@for unit in $(SYNTH_UNITS); do \
+	  echo "$$unit: $$(grep -m 1 '^Endpoint' $(SYNTH_DIR)/paths_$$unit.txt | cut -c1-200)"; \
+	done
 	@! grep -F '[FLOW-042]' $(SYNTH_DIR)/synth.log
+	@grep -F '[FLOW-040]' $(SYNTH_DIR)/synth.log
+	@echo "synth: aimed $(SYNTH_MARGIN) ps inside the 3000 ps clock"
 
 # the reduced top is past 40,000 cells, so layout takes it unit by unit, each with the one
 # configuration and SDC; a unit's ports are timed as if they were the block's
@@ -94,11 +110,13 @@ $(PNR_TOP_DIR)/$(TOP).v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/
 	@! grep -F '[FLOW-042]' $(PNR_TOP_DIR)/synth.log
 	mv $@.tmp $@
 
-# gate-level runs of that netlist with the kit's cell models: one top-level test, and a start
-# from unknown state that must leave reset with every handshake and interrupt output known
+# gate-level runs of that netlist with the kit's cell models: one top-level test with a list
+# decode at L = 4, from random register values, and a start from unknown state that must leave
+# reset with every handshake and interrupt output known
 GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
-GATE_TEST   ?= decode_small
+GATE_TB_CPP := $(TOP_TB_CPP) dv/gates/test_gates.cpp
+GATE_TEST   ?= gates_list_decode
 
 .PHONY: gates gates-top gates-reset-x
 gates: gates-reset-x gates-top
@@ -109,16 +127,16 @@ gates-reset-x: $(PNR_TOP_DIR)/$(TOP).v
 	@tail -n 3 $(PNR_TOP_DIR)/reset_x.log
 	@grep -qE '^reset-x: [0-9]+ passed, 0 failed$$' $(PNR_TOP_DIR)/reset_x.log
 
-$(PNR_TOP_DIR)/sim/Vpcp_top: $(PNR_TOP_DIR)/$(TOP).v
+$(PNR_TOP_DIR)/sim/Vpcp_top: $(PNR_TOP_DIR)/$(TOP).v $(GATE_TB_CPP)
 	@mkdir -p $(PNR_TOP_DIR)/sim
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
-	  --timescale 1ns/1ps --top-module pcp_top $(DEFINES_pnr) $(GATE_CELLS) $(GATE_MACROS) $< \
-	  -CFLAGS "$(call top_cflags,pnr)" $(addprefix $(CURDIR)/,$(TOP_TB_CPP)) \
+	  --x-initial unique --timescale 1ns/1ps --top-module pcp_top $(DEFINES_pnr) $(GATE_CELLS) $(GATE_MACROS) $< \
+	  -CFLAGS "$(call top_cflags,pnr) -I$(CURDIR)/dv/data" $(addprefix $(CURDIR)/,$(GATE_TB_CPP)) \
 	  --Mdir $(PNR_TOP_DIR)/sim/obj -o ../Vpcp_top > $(PNR_TOP_DIR)/sim/build.log 2>&1 || \
 	  { tail -n 40 $(PNR_TOP_DIR)/sim/build.log; exit 1; }
 
 gates-top: $(PNR_TOP_DIR)/sim/Vpcp_top
-	$< +seed=1 $(GATE_TEST) > $(PNR_TOP_DIR)/sim/run.log 2>&1 || true
+	$< +verilator+rand+reset+2 +seed=1 $(GATE_TEST) > $(PNR_TOP_DIR)/sim/run.log 2>&1 || true
 	@grep -E '^\[(PASS|FAIL)\]' $(PNR_TOP_DIR)/sim/run.log || true
 	@grep -qE '^top: [1-9][0-9]* passed, 0 failed$$' $(PNR_TOP_DIR)/sim/run.log
 
