@@ -115,7 +115,7 @@ $(PNR_TOP_DIR)/$(TOP).v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/
 # reset with every handshake and interrupt output known
 GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
-GATE_TB_CPP := $(TOP_TB_CPP) dv/gates/test_gates.cpp
+GATE_TB_CPP  = $(TOP_TB_CPP) dv/gates/test_gates.cpp
 GATE_TEST   ?= gates_list_decode
 
 .PHONY: gates gates-top gates-reset-x
