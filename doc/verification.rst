@@ -517,6 +517,50 @@ backpressure on every channel, and reordering and interleaving across IDs.
        (DMA_ERROR or SG_ERROR, COMB_UNDEFINED, the pieces behind that entry
        untouched); each is followed by an exact job on the same buffer
        (DR-23)
+   * - ``review_dr23_result_write_error``
+     - a (1024, 512) combining job, buffer in one piece and behind a list,
+       whose result writes answer SLVERR after every write-back burst has
+       answered OKAY; DMA_ERROR with COMB_WRITTEN and the buffer holding the
+       sums (DR-23)
+   * - ``review_dr23_input_read_error``
+     - SLVERR on the LLR input of a combining job; DMA_ERROR with both
+       combining flags clear, no write-back burst and the buffer untouched
+       (DR-23)
+   * - ``review_dr23_writeback_list_error``
+     - the second read of the second combining list entry, which belongs to
+       the write-back walk, answers SLVERR and is held until the first
+       piece's write-back has begun; DMA_ERROR with COMB_UNDEFINED, every
+       byte of the buffer old or new (DR-23)
+   * - ``review_dr23_writeback_write_error``
+     - SLVERR on one byte of the write-back, buffer in one piece and behind
+       a list; DMA_ERROR with COMB_UNDEFINED, every byte old or new (DR-23)
+   * - ``review_dr23_abort_sweep``
+     - a (512, 256) combining job aborted at every cycle from 0 to 299
+       cycles after its doorbell and every 9 cycles from there to 1,398;
+       ABORTED must report both flags clear with the buffer untouched, OK
+       must report COMB_WRITTEN with the sums; both outcomes must occur
+       (DR-23)
+   * - ``review_dr24_early_end``
+     - encode jobs A, B and C back to back at N = 32,768 (K = 29,492) and
+       N = 1,024 (K = 600), C = 24, B with another mask; B ends early
+       through SLVERR at 300/512 of its payload, ENC_ABORT once half its
+       payload beats have arrived with the rest held, or a mask with one
+       frozen bit too many; A and C exact against the model and the galois
+       reference, B's status, no write burst into B's output and its buffer
+       unchanged (DR-24)
+   * - ``review_independent_walkers``
+     - three rounds of two N = 2,048 encode frames with payload and output
+       lists and two (1024, 512) combining jobs with input, combining and
+       result lists, pieces of 16 to 64 bytes, read latency of 20 to 80
+       cycles, WREADY 25 %, AWREADY 40 % and BVALID 30 %; every output and
+       sum exact with no hang
+   * - ``review_walkers_writes_held``
+     - two N = 2,048 encode frames with payload and output lists and a
+       (1024, 512) combining job with every buffer in pieces of 16 to 64
+       bytes, WREADY held low for 6,000 cycles after the first encode
+       output burst; no record meanwhile, at least one payload read of the
+       second frame and a read of every LLR piece of the combining job, then
+       every output and sum exact
    * - ``cover_hole_comb_wait_abort``
      - job A combines into B with its write responses held, and job B2
        combines into B behind it, so B2 waits (DR-7, DR-13); B2 is aborted
@@ -874,8 +918,9 @@ Proofs, coverage and mutants
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
 completion writer, the list manager and the channel buffers of the LLR front
-end. Every proof is a full proof, by PDR or by k-induction, and each has a
-cover run that shows its constraints still reach the interesting cases.
+end, and checks the DMA write side to a bounded depth. Every other proof is a
+full proof, by PDR or by k-induction. Each has a cover run that shows its
+constraints still reach the interesting cases.
 ``make formal-sim`` runs the same properties as concurrent assertions under
 random stimulus, and fails when its stimulus reaches a cover too rarely.
 
@@ -979,9 +1024,77 @@ completion writer (``free_a``).
      - a combining read is requested only when no combining write-back is in
        progress and none of its writes awaits a response
 
-The DMA write engine is not proved here, nor is the DMA's own hold of
-combining reads while combining writes are outstanding. The run times below
-are those of ``make formal`` with ``FORMAL_JOBS=2``.
+The DMA write side is checked in ``pcp_dma_wr`` with its four channels, their
+scatter-list walkers, burst splitters and write buffers, at the real sizes,
+because the package fixes them. Two clients are active, the completion writer
+and the combining write-back, so requests from both meet at the address
+arbiter, the data channel and the response path. Requests, beats, list
+entries, done handshakes, AWREADY, WREADY and write responses are free, under
+these contracts only:
+
+* a request or beat that is raised stays raised and unchanged until it is
+  taken, a request has a length other than zero, and the next request is
+  raised only once the last beat of the previous one has been taken
+* a transfer of L bytes has exactly ceil(L / 16) beats, and only its final
+  beat is marked last
+* a list fetch is granted only when asked for, one at a time, and an entry
+  returns only to the client with a fetch in progress
+* a write response comes, in order on its ID, only for a burst whose address
+  has been taken and whose last data beat has been written
+
+The properties name the transfer of each burst by the slot that the channel
+queued it with, so a channel that gives a burst the slot of the wrong open
+transfer is caught only when that slot is closed (``issue_open_a``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``w_owned_a``, ``w_beats_a``
+     - every W beat follows an issued AW, and WLAST is set exactly on the
+       beat whose index equals that AW's AWLEN, so each burst carries
+       AWLEN + 1 beats
+   * - ``burst_limit_a``, ``w_room_a``
+     - at most 8 write bursts are outstanding from their AW to their
+       response
+   * - ``open_limit_a``
+     - at most 4 transfers are open per client
+   * - ``done_open_a``, ``done_input_a``
+     - a done report is raised only for an open transfer, never for the
+       transfer whose beats are still being taken
+   * - ``done_answered_a``
+     - the done report of the oldest open transfer is raised only once every
+       issued burst of that transfer has its response, so reports come in
+       request order, one per transfer
+   * - ``issue_open_a``
+     - a burst is issued only for a transfer that is open
+   * - ``comb_busy_a``
+     - the busy signal of the combining client is raised while it has an
+       open transfer or an issued burst without its response
+
+The write side is a bounded proof of depth 17 from reset, with ABC's bmc3.
+k-induction at depth 4 does not close (its step fails on ``w_room_a``), and
+the invariants that would tie the property model to the channels' own
+counters and queues have not been written. The cover run reaches a done
+report with DMA_ERROR at step 6, a combining done report while the
+completion writer has bursts outstanding and another combining transfer is
+open at step 9, a burst issued while both clients have bursts outstanding at
+step 10 and four open transfers of one client at step 15. These collisions of
+the two clients, and the fourth open transfer, lie within the depth.
+
+Eight outstanding bursts are first reached at step 17, past the depth, so
+``burst_limit_a``, ``w_room_a`` and ``open_limit_a`` are checked by the proof
+only below their limits. A copy that lets a ninth burst through, or a fifth
+transfer open, passes the proof and fails ``make formal-sim``, whose stimulus
+holds 8 bursts outstanding, and 4 combining transfers open, in most of its
+cycles. Any other fault that needs more than 17 cycles from reset is likewise
+left to the simulator run. The hold of combining reads in ``pcp_dma``
+(``comb_hold``) is not proved. It is the OR of the combining client's raised
+request and the busy signal above.
+
+The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
 
 .. list-table::
    :header-rows: 1
@@ -1007,6 +1120,10 @@ are those of ``make formal`` with ``FORMAL_JOBS=2``.
      - smtbmc with yices
      - k-induction, 4
      - 1 s
+   * - ``dma_wr`` bmc
+     - ABC bmc3
+     - bounded, 17
+     - 100 s
 
 Coverage
 ~~~~~~~~
@@ -1115,10 +1232,17 @@ ended, the combining write-back waiting for its request to be taken, and the
 completion record beats held by the DMA.
 
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
-to a copy of the repository and runs the suite named in its row, which must
-fail with its closing line printed. The top-level suites stop at their first
-failing test in these runs. A suite that passed in ``make test`` after the
-last change to the tree counts as the baseline run of its mutants.
+to a copy of the repository and runs the test named in its row, which must
+fail with its closing line printed. A row names a suite, and for the suites
+whose harness runs tests by name (``test-data``, ``test-top``, ``test-dma``
+and ``test-prof``) also the cases that kill the fault and a cycle limit for
+each case (``test-data:decode_small:400000``). Such a run builds only the
+default configuration, and the testbench stops a case at its limit, which
+counts as a failure. The limits are about four times the cycles that the
+cases take on the unchanged design. Every test named in the table first runs
+on an unchanged copy and must pass there. The rows run side by side, one per
+core, and a compiler cache shares the unchanged parts of the builds between
+the copies.
 
 Not covered here
 ----------------
@@ -1196,3 +1320,43 @@ states.
        changed every 500 to 6,500 cycles, and a handler that answers up to
        6,000 cycles late and reads records only after an interrupt; every
        job's record must be read
+
+The review tests (``dv/top/test_review.cpp``) run the completion ring, IDLE,
+prefetch and coalescing cases of the interface specification as the review
+worked them. Expected counts come from the model's ``count_responses`` and
+``cpl_cause``. STATUS and DEC_CONS are read back to back through the register
+port with its random delays off, one read every four to five cycles, since
+the block shows no state on its ports between reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - case
+   * - ``review_dr25_cpl_en_cleared``
+     - CPL_PROD of 10, records 10 to 13 in flight with their responses held,
+       CPL_EN cleared, SLVERR on record 11, responses let through one at a
+       time; after each, CPL_PROD, IRQ_STATUS and CPL_HALT against the model,
+       then CPL_EN set again and records 11 to 13 rewritten at their indices
+       with CPL_PROD ending at 14 (DR-25)
+   * - ``review_dr25_cpl_en_set``
+     - the same with CPL_EN set throughout, so CPL_HALT is set by the failure
+       and cleared with CPL_EN before the restart (DR-25)
+   * - ``review_dr26_stop_reread_idle``
+     - STOP during a held read of decode indices 8 to 11 whose first beat of
+       index 8 answers SLVERR once, ARREADY at 2 % for 300 cycles after the
+       failure; IDLE must read clear until job 8's record response, index 8
+       is read again alone, and no read is issued after IDLE was read set
+       (DR-26)
+   * - ``review_dr27_slot_reuse``
+     - a decode ring of 4 at DEC_CONS 4 and DEC_PROD 8 with SLVERR once on
+       the first beat of index 6, fast memory and memory with random read
+       latency; software fills every slot as soon as DEC_CONS passes it, 16
+       jobs with distinct tags must each complete once at their own index,
+       and no DEC_CONS read before the re-read has ended may pass the index
+       read again (DR-27)
+   * - ``review_coalesce_full_ring``
+     - COALESCE_COUNT of 64, no timeout, a completion ring of 8 and 24 jobs;
+       irq_o must rise with the eighth record counted in each round of eight,
+       and software clears the cause and frees the ring on each interrupt
