@@ -261,7 +261,6 @@ struct ReadEnds {
 PCP_TEST(cover_hole_comb_wait_abort) {
   require_combining();
   const unsigned waits[] = {0, 1, 2, 3, 5, 8, 13, 40, 150, 600};
-  uint64_t cycles = 0;
   for (unsigned run = 0; run < 10; ++run) {
     const unsigned wait = waits[run];
     const bool third = run % 2 == 1;
@@ -297,7 +296,7 @@ PCP_TEST(cover_hole_comb_wait_abort) {
     env.wr(PCP_DEC_ABORT, b2.index);
     if (third) env.wr(PCP_DEC_ABORT, c.index);
     env.tb.step(400);
-    PCP_CHECK_EQ(env.records.size(), 0, "records while job A's write responses are held");
+    PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), 0, "CPL_PROD while job A's write responses are held");
     PCP_CHECK_EQ(reads_into(env, kLlrReadId, b2.input, log_start), 0, "LLR reads of the waiting job B2");
     if (third) PCP_CHECK_EQ(reads_into(env, kLlrReadId, c.input, log_start), 0, "LLR reads of the waiting job C");
     PCP_CHECK_EQ(comb_reads_after(env, log_start, first_comb_write(env, log_start)), 0,
@@ -319,10 +318,8 @@ PCP_TEST(cover_hole_comb_wait_abort) {
     check(buffer.expected != a_sums, "the resubmission changes no sum, so the check shows nothing");
     check_comb_flags(record_of(env, again), true, "resubmitted job B2");
     check_buffer(env, buffer, "buffer after the resubmission");
-    cycles += env.tb.cycle();
   }
   test_state().context.clear();
-  note("%llu cycles over every run", (unsigned long long)cycles);
 }
 
 // the abort of a combining job swept one cycle at a time over the end of its reads, after it
@@ -332,7 +329,6 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
   require_combining();
   struct Outcome {
     uint64_t read_end = 0;
-    uint64_t cycles = 0;
     uint8_t status = ST_OK;
   };
   auto run = [](int offset, bool abort) {
@@ -379,7 +375,6 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
     } else {
       check_buffer(env, buffer, std::string(status_name(record.status)) + " job B2");
     }
-    outcome.cycles = env.tb.cycle();
     return outcome;
   };
 
@@ -388,7 +383,6 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
   PCP_CHECK_EQ(calibration.status, ST_OK, "job B2 without an abort");
   note("job B2's reads end %llu cycles after the release", (unsigned long long)calibration.read_end);
   unsigned aborted = 0, completed = 0;
-  uint64_t cycles = calibration.cycles;
   const int end = int(calibration.read_end);
   for (int offset = std::max(0, end - 30); offset <= end + 10; ++offset) {
     char context[64];
@@ -397,10 +391,9 @@ PCP_TEST(cover_hole_comb_read_end_abort) {
     const Outcome outcome = run(offset, true);
     aborted += outcome.status == ST_ABORTED;
     completed += outcome.status == ST_OK;
-    cycles += outcome.cycles;
   }
   test_state().context.clear();
-  note("%u aborted, %u completed, %llu cycles over every run", aborted, completed, (unsigned long long)cycles);
+  note("%u aborted, %u completed", aborted, completed);
   check(aborted > 0 && completed > 0, "%u runs aborted and %u completed, so the sweep misses the end of the reads",
         aborted, completed);
 }
@@ -438,7 +431,6 @@ PCP_TEST(cover_hole_comb_wb_backpressure) {
   unsigned written = 0;
   for (const CplRecord& r : env.records) written += r.c.type == 0 && (r.c.flags & PCP_CPL_FLAG_COMB_WRITTEN);
   PCP_CHECK_EQ(written, combining, "records with COMB_WRITTEN");
-  note("%llu cycles", (unsigned long long)env.tb.cycle());
   note("combining write stalls: %u AW cycles, %u W cycles", stalls.aw_stalls[kCombWriteId],
        stalls.w_stalls[kCombWriteId]);
   check(stalls.aw_stalls[kCombWriteId] >= 100 && stalls.w_stalls[kCombWriteId] >= 100,
@@ -480,7 +472,6 @@ PCP_TEST(cover_hole_cpl_backpressure) {
   PCP_CHECK_EQ(env.records.size(), jobs, "completion records");
   PCP_CHECK_EQ(env.rd_ring(env.cpl, PCP_RING_PROD), jobs & 0xFFFF, "CPL_PROD after every job");
   PCP_CHECK_EQ(env.cpl.cons, uint16_t(jobs), "records read from the ring");
-  note("%u record bursts, %u W cycles held on a record beat, %llu cycles", stalls.ring_bursts, stalls.ring_w_stalls,
-       (unsigned long long)env.tb.cycle());
+  note("%u record bursts, %u W cycles held on a record beat", stalls.ring_bursts, stalls.ring_w_stalls);
   check(stalls.ring_w_stalls >= 200, "record beats were held back for %u cycles, fewer than 200", stalls.ring_w_stalls);
 }
