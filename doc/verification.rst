@@ -1132,9 +1132,9 @@ Coverage
 Verilator and, in the same run, counts the design's cover properties and the
 test plan's cover points. The top-level models of ``make test`` are built
 with coverage, so after ``make test`` the target builds only the unit models
-below. The top-level testbench leaves its data beside its model in
-``make test``, and a run of it that is newer than the model is taken as it
-is. Every other suite runs again with its data written to
+below. The top-level and data testbenches leave their data beside their
+models in ``make test``, and a run of them that is newer than the model is
+taken as it is. Every other suite runs again with its data written to
 ``build/coverage``, where each run has a folder of its own.
 
 .. list-table::

@@ -37,14 +37,18 @@ $(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 DATA_DEFAULT_ONLY := $(FAIL_FAST)$(CASES)
 DATA_LOGS := $(DATA_BUILD)/default.log $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/run.log)
 
+# A full run leaves its coverage data in cov/ beside each model, which make coverage takes.
 test-data: $(DATA_BUILD)/vl/Vpcp_top $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
 	@status=0; \
+	rm -rf $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov; \
+	$(if $(DATA_DEFAULT_ONLY),,mkdir -p $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov;) \
 	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_BUILD) $(DATA_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
-	  $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) > $(DATA_BUILD)/default.log 2>&1 || status=1; \
+	  $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) $(if $(DATA_DEFAULT_ONLY),,+coverage_dir=$(DATA_BUILD)/cov) \
+	  > $(DATA_BUILD)/default.log 2>&1 || status=1; \
 	echo "build default"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_BUILD)/default.log || true; \
 	$(if $(DATA_DEFAULT_ONLY),, \
 	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_PNR_BUILD) $(DATA_PNR_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
-	  $(DATA_PNR_TESTS) > $(DATA_PNR_BUILD)/run.log 2>&1 || status=1; \
+	  $(DATA_PNR_TESTS) +coverage_dir=$(DATA_PNR_BUILD)/cov > $(DATA_PNR_BUILD)/run.log 2>&1 || status=1; \
 	echo "build pnr"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_PNR_BUILD)/run.log || true;) \
 	awk '/^data: [0-9]+ passed, [0-9]+ failed$$/ { p += $$2; f += $$4; n++ } \
 	  END { if (n != $(words $(DATA_LOGS))) f += 1; printf "data: %d passed, %d failed\n", p, f; exit f > 0 }' \
