@@ -201,20 +201,21 @@ module pcp_prof_walk
     end
   end
 
+  logic [WORD_IDX_W-1:0] want_idx;
+
   assign pos_next   = (N_MAX_LOG2 + 1)'(pos_q) + ((N_MAX_LOG2 + 1)'(1) << leaf_level);
   assign last_leaf  = (pos_next == ((N_MAX_LOG2 + 1)'(1) << n_log2_q));
-  assign word_ready = cur_valid_q && (cur_idx_q == WORD_IDX_W'(pos_q >> LANES_LOG2));
+  assign want_idx   = WORD_IDX_W'(pos_q >> LANES_LOG2);
+  assign word_ready = cur_valid_q && (cur_idx_q == want_idx);
   assign slot_ready = (slots_taken_i > 3'(rec_word_q >> SLOT_WORD_W));
   assign step       = (state_q == W_WALK) && word_ready && slot_ready;
 
-  // word loading, in the same cycle as the step that leaves a word
-  logic [WORD_IDX_W-1:0] want_idx;
-  logic                  need_load;
+  // word loading
+  // A word is loaded in the cycle after the step that leaves the previous one. Popping in the
+  // step's own cycle would put the leaf search and the position adder in front of the fifo.
+  logic need_load;
 
-  assign want_idx  = step ? WORD_IDX_W'(pos_next >> LANES_LOG2) :
-                            WORD_IDX_W'(pos_q >> LANES_LOG2);
-  assign need_load = (state_q == W_WALK) && !(step && last_leaf) &&
-                     (!cur_valid_q || cur_idx_q != want_idx);
+  assign need_load = (state_q == W_WALK) && !word_ready;
   assign fifo_pop  = need_load && fifo_out_valid;
 
   // record packing, a run of internal records then the leaf
