@@ -16,8 +16,10 @@ module pcp_sel_crc
 
   // crc length of the job in progress, zero for none
   input  logic [4:0]         crc_len_i,
-  input  logic [15:0]        payload_len_i,
+
+  // payload length of the job or pass about to start, taken at clear
   input  logic               clear_i,
+  input  logic [15:0]        payload_len_i,
 
   // information bits of one word, low end first
   input  logic               in_valid_i,

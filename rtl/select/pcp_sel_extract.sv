@@ -78,22 +78,38 @@ module pcp_sel_extract
     end
   end
 
+  // frozen bits before each group, a prefix tree
+  logic [GROUPS-1:0][CNT_W-1:0] group_sum;
+  logic [GROUPS-1:0][CNT_W-1:0] group_base;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_sum[g] = CNT_W'(total_q[g]);
+    end
+    for (int d = 1; d < GROUPS; d = 2 * d) begin
+      for (int g = GROUPS - 1; g >= d; g--) begin
+        group_sum[g] = group_sum[g] + group_sum[g-d];
+      end
+    end
+    group_base[0] = '0;
+    for (int g = 1; g < GROUPS; g++) begin
+      group_base[g] = group_sum[g-1];
+    end
+  end
+
   // frozen bits before each lane in the word
   lane_t [LANES-1:0] lane2_q;
   logic [CNT_W-1:0]  count2_q;
 
   always_ff @(posedge clk_i) begin
-    logic [CNT_W-1:0] offset;
-    offset = '0;
     for (int g = 0; g < GROUPS; g++) begin
       for (int j = 0; j < GROUP; j++) begin
         lane2_q[g*GROUP+j].keep      <= !frozen1_q[g*GROUP+j];
         lane2_q[g*GROUP+j].bit_value <= cw_q[1][g*GROUP+j];
-        lane2_q[g*GROUP+j].shift     <= LANES_LOG2'(offset + CNT_W'(local_q[g*GROUP+j]));
+        lane2_q[g*GROUP+j].shift     <= LANES_LOG2'(group_base[g] + CNT_W'(local_q[g*GROUP+j]));
       end
-      offset = offset + CNT_W'(total_q[g]);
     end
-    count2_q <= CNT_W'(LANES) - offset;
+    count2_q <= CNT_W'(LANES) - group_sum[GROUPS-1];
   end
 
   // compress network, each kept lane moving down by one bit of its shift per layer

@@ -8,6 +8,7 @@ module pcp_sel_pack
   input  logic               clk_i,
   input  logic               rst_ni,
 
+  // payload length of the job or pass about to start, taken at clear
   input  logic               clear_i,
   input  logic [15:0]        payload_len_i,
 
@@ -31,7 +32,7 @@ module pcp_sel_pack
   output logic [CRC_MAX-1:0] window_o
 );
 
-  logic [15:0]            base_q;
+  logic [15:0]            left_q;
   logic [2*LANES-1:0]     acc_q;
   logic [LANES_LOG2-1:0]  fill_q;
   logic                   out_valid_q;
@@ -41,7 +42,6 @@ module pcp_sel_pack
 
   logic                   accept;
   logic [CNT_W-1:0]       pay_cnt;
-  logic [15:0]            pay_left;
   logic [LANES-1:0]       pay_bits;
   logic [2*LANES-1:0]     sum;
   logic [CNT_W:0]         fill_new;
@@ -53,28 +53,30 @@ module pcp_sel_pack
   assign tail_emit  = tail_i && !in_valid_i && in_ready_o && (fill_q != '0);
 
   // payload bits of this word
-  assign pay_left = (base_q < payload_len_i) ? (payload_len_i - base_q) : '0;
-  assign pay_cnt  = (pay_left < 16'(in_count_i)) ? CNT_W'(pay_left) : in_count_i;
+  // The input bits from in_count_i up are clear, so the mask and the full-word test take the
+  // remaining length and the input count apart. This keeps their compare off the fifo read path.
+  assign pay_cnt = (left_q < 16'(in_count_i)) ? CNT_W'(left_q) : in_count_i;
 
   always_comb begin
     for (int x = 0; x < LANES; x++) begin
-      pay_bits[x] = in_bits_i[x] && (CNT_W'(x) < pay_cnt);
+      pay_bits[x] = in_bits_i[x] && (16'(x) < left_q);
     end
   end
 
   assign sum       = acc_q | ((2*LANES)'(pay_bits) << fill_q);
   assign fill_new  = (CNT_W + 1)'(fill_q) + (CNT_W + 1)'(pay_cnt);
-  assign full_word = (fill_new >= (CNT_W + 1)'(LANES));
+  assign full_word = ((CNT_W + 1)'(fill_q) + (CNT_W + 1)'(in_count_i) >= (CNT_W + 1)'(LANES)) &&
+                     (17'(fill_q) + 17'(left_q) >= 17'(LANES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      base_q      <= '0;
+      left_q      <= '0;
       acc_q       <= '0;
       fill_q      <= '0;
       out_valid_q <= 1'b0;
       window_q    <= '0;
     end else if (clear_i) begin
-      base_q      <= '0;
+      left_q      <= payload_len_i;
       acc_q       <= '0;
       fill_q      <= '0;
       out_valid_q <= 1'b0;
@@ -84,7 +86,7 @@ module pcp_sel_pack
         out_valid_q <= 1'b0;
       end
       if (accept) begin
-        base_q   <= base_q + 16'(in_count_i);
+        left_q   <= left_q - 16'(pay_cnt);
         window_q <= CRC_MAX'({in_bits_i, window_q} >> in_count_i);
         if (full_word) begin
           out_valid_q <= 1'b1;
@@ -123,5 +125,7 @@ module pcp_sel_pack
                         clk_i, rst_ni)
   `PCP_ASSERT(acc_clean_a, (acc_q >> fill_q) == '0, clk_i, rst_ni)
   `PCP_ASSERT(count_range_a, !in_valid_i || in_count_i <= CNT_W'(LANES), clk_i, rst_ni)
+  `PCP_ASSERT(bits_above_count_clear_a, !in_valid_i || (in_bits_i >> in_count_i) == '0, clk_i,
+              rst_ni)
 
 endmodule

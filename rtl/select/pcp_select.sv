@@ -109,7 +109,8 @@ module pcp_select
   logic [31:0]       resume_cycles;
 
   assign aborted     = abort_i[tok_q.job.id];
-  assign payload_len = tok_q.job.k_len - 16'(tok_q.job.crc_len);
+  assign payload_len = restart ? (tok_q.job.k_len - 16'(tok_q.job.crc_len)) :
+                                 (job_i.job.k_len - 16'(job_i.job.crc_len));
   assign words       = (tok_q.job.n_log2 > 4'(LANES_LOG2)) ?
                        (WORD_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(LANES_LOG2)) :
                        (WORD_IDX_W + 1)'(1);
