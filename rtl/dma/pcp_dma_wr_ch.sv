@@ -48,6 +48,7 @@ module pcp_dma_wr_ch
 
   localparam int unsigned ACC_BYTES = 2 * BEAT_BYTES;
   localparam int unsigned FILL_W = $clog2(ACC_BYTES + 1);
+  localparam int unsigned RING_W = $clog2(ACC_BYTES);
   localparam int unsigned COMPLETE_W = $clog2(WR_BURST_QUEUE + 1);
 
   localparam int unsigned ISSUED_W = $clog2(WR_OUTSTANDING + 1);
@@ -95,31 +96,48 @@ module pcp_dma_wr_ch
   logic [COMPLETE_W-1:0] shape_count;
   logic [COMPLETE_W-1:0] addr_count;
 
-  // realignment state
-  logic [ACC_BYTES-1:0][7:0] acc_q;
+  // realignment ring, filled a half at a time by client beats
+  logic [ACC_BYTES-1:0][7:0] ring_q;
+  logic [RING_W-1:0]         rd_pos_q;
+  logic                      wr_half_q;
   logic [FILL_W-1:0]         fill_q;
-  burst_len_t                beat_index_q;
   logic                      last_taken_q;
 
-  beat_off_t                 low;
-  beat_off_t                 high;
-  logic [FILL_W-1:0]         used;
+  // destination beat, decoded a cycle ahead of its emit
+  logic                      dest_valid_q;
+  beat_off_t                 dest_low_q;
+  logic [FILL_W-1:0]         dest_used_q;
+  logic [AXI_STRB_W-1:0]     dest_strb_q;
+  logic                      dest_end_q;
+  logic                      dest_final_q;
+  burst_len_t                dest_left_q;
+  beat_off_t                 dest_last_off_q;
+
+  logic                      dest_free;
+  logic                      dest_step;
+  beat_off_t                 next_low;
+  beat_off_t                 next_high;
+  logic [FILL_W-1:0]         next_used;
+  logic [AXI_STRB_W-1:0]     next_strb;
+
   logic                      buf_ready;
   logic                      emit;
   logic                      burst_end;
-  logic [FILL_W-1:0]         consumed;
+  logic [FILL_W-1:0]         fill_left;
   logic [FILL_W-1:0]         fill_after;
-  logic [ACC_BYTES-1:0][7:0] shifted;
-  logic [ACC_BYTES-1:0][7:0] appended;
+  logic                      room;
   logic                      drain;
   logic                      take_beat;
+  logic                      append;
+  logic [RING_W-1:0]         source_pos;
   wr_entry_t                 entry;
 
   // transfer state, with no request taken while the reset is held
   assign start       = req_valid_i && req_ready_o;
   assign req_ready_o = rst_ni && !input_q && (open_q != WR_OPEN_W'(WR_OPEN_MAX));
   assign stopped     = input_q && (slot_status_q[input_slot_q] != ST_OK);
-  assign input_end   = input_q && walker_idle && split_idle && !shape_valid && last_taken_q;
+  assign input_end   = input_q && walker_idle && split_idle && !shape_valid && !dest_valid_q &&
+                       last_taken_q;
   assign busy_o      = (open_q != '0);
 
   // the head transfer reports once it takes no beats and every burst of it has ended
@@ -230,7 +248,7 @@ module pcp_dma_wr_ch
     .in_ready_o  (shape_ready),
     .in_data_i   (split_burst.shape),
     .out_valid_o (shape_valid),
-    .out_ready_i (burst_end),
+    .out_ready_i (dest_free),
     .out_data_o  (shape),
     .count_o     (shape_count)
   );
@@ -286,62 +304,105 @@ module pcp_dma_wr_ch
     .count_o     (issued_count)
   );
 
-  // realignment from packed client beats to destination beats
-  assign low       = (beat_index_q == '0) ? shape.first_off : '0;
-  assign high      = (beat_index_q == shape.len) ? shape.last_off : '1;
-  assign used      = FILL_W'(high) - FILL_W'(low) + 1'b1;
-  assign emit      = input_q && shape_valid && (fill_q >= used) && buf_ready;
-  assign burst_end = emit && (beat_index_q == shape.len);
-  assign consumed  = emit ? used : '0;
-  assign fill_after = fill_q - consumed;
-  assign drain     = stopped && !shape_valid;
-  assign take_beat = input_q && !last_taken_q && (drain || (fill_after <= FILL_W'(BEAT_BYTES)));
-  assign beat_ready_o = take_beat;
+  // next destination beat, from the head shape or the next beat of the same burst
+  assign dest_free = !dest_valid_q || burst_end;
+  assign dest_step = emit && !dest_end_q;
 
   always_comb begin
-    for (int j = 0; j < int'(ACC_BYTES); j++) begin
-      logic [FILL_W-1:0] above;
-      logic [FILL_W-1:0] below;
-      above = FILL_W'(j) + consumed;
-      below = FILL_W'(j) - fill_after;
-      shifted[j]  = (above < FILL_W'(ACC_BYTES)) ? acc_q[above[FILL_W-2:0]] : 8'h00;
-      appended[j] = (FILL_W'(j) < fill_after) ? shifted[j] :
-                    (below < FILL_W'(BEAT_BYTES)) ? beat_i.data[8*below[BEAT_OFF_W-1:0] +: 8] :
-                    8'h00;
+    if (dest_valid_q && !dest_end_q) begin
+      next_low  = '0;
+      next_high = (dest_left_q == burst_len_t'(1)) ? dest_last_off_q : '1;
+    end else begin
+      next_low  = shape.first_off;
+      next_high = (shape.len == '0) ? shape.last_off : '1;
     end
-  end
-
-  always_comb begin
+    next_used = FILL_W'(next_high) - FILL_W'(next_low) + 1'b1;
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
-      beat_off_t source;
-      source                 = beat_off_t'(j) - low;
-      entry.data[8*j +: 8]   = acc_q[source];
-      entry.strb[j]          = (beat_off_t'(j) >= low) && (beat_off_t'(j) <= high);
+      next_strb[j] = (beat_off_t'(j) >= next_low) && (beat_off_t'(j) <= next_high);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q        <= '0;
+      dest_valid_q    <= 1'b0;
+      dest_low_q      <= '0;
+      dest_used_q     <= '0;
+      dest_strb_q     <= '0;
+      dest_end_q      <= 1'b0;
+      dest_final_q    <= 1'b0;
+      dest_left_q     <= '0;
+      dest_last_off_q <= '0;
+    end else if (dest_step) begin
+      dest_low_q  <= next_low;
+      dest_used_q <= next_used;
+      dest_strb_q <= next_strb;
+      dest_end_q  <= (dest_left_q == burst_len_t'(1));
+      dest_left_q <= dest_left_q - 1'b1;
+    end else if (dest_free) begin
+      dest_valid_q <= shape_valid;
+      if (shape_valid) begin
+        dest_low_q      <= next_low;
+        dest_used_q     <= next_used;
+        dest_strb_q     <= next_strb;
+        dest_end_q      <= (shape.len == '0);
+        dest_final_q    <= shape.last;
+        dest_left_q     <= shape.len;
+        dest_last_off_q <= shape.last_off;
+      end
+    end
+  end
+
+  // emit and client beat, both from registered state alone
+  assign emit       = input_q && dest_valid_q && (fill_q >= dest_used_q) && buf_ready;
+  assign burst_end  = emit && dest_end_q;
+  assign fill_left  = fill_q - dest_used_q;
+  assign fill_after = emit ? fill_left : fill_q;
+  assign room       = (fill_q <= FILL_W'(BEAT_BYTES)) || (emit && (fill_left <= FILL_W'(BEAT_BYTES)));
+  assign drain      = stopped && !shape_valid && !dest_valid_q;
+  assign take_beat  = input_q && !last_taken_q && (drain || room);
+  assign append     = beat_valid_i && take_beat && !drain;
+  assign beat_ready_o = take_beat;
+
+  // destination beat read out of the ring
+  assign source_pos = rd_pos_q - RING_W'(dest_low_q);
+
+  always_comb begin
+    for (int j = 0; j < int'(BEAT_BYTES); j++) begin
+      logic [RING_W-1:0] source;
+      source               = source_pos + RING_W'(j);
+      entry.data[8*j +: 8] = ring_q[source];
+    end
+    entry.strb = dest_strb_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q       <= '0;
+      rd_pos_q     <= '0;
+      wr_half_q    <= 1'b0;
       fill_q       <= '0;
-      beat_index_q <= '0;
       last_taken_q <= 1'b0;
     end else if (start) begin
+      rd_pos_q     <= '0;
+      wr_half_q    <= 1'b0;
       fill_q       <= '0;
-      beat_index_q <= '0;
       last_taken_q <= 1'b0;
     end else begin
       if (emit) begin
-        beat_index_q <= (beat_index_q == shape.len) ? '0 : beat_index_q + 1'b1;
+        rd_pos_q <= rd_pos_q + RING_W'(dest_used_q);
       end
       if (beat_valid_i && take_beat) begin
         last_taken_q <= beat_i.last;
       end
-      if (beat_valid_i && take_beat && !drain) begin
-        acc_q  <= appended;
-        fill_q <= fill_after + FILL_W'(BEAT_BYTES);
+      if (append) begin
+        if (wr_half_q) begin
+          ring_q[ACC_BYTES-1:BEAT_BYTES] <= beat_i.data;
+        end else begin
+          ring_q[BEAT_BYTES-1:0] <= beat_i.data;
+        end
+        wr_half_q <= !wr_half_q;
+        fill_q    <= fill_after + FILL_W'(BEAT_BYTES);
       end else begin
-        acc_q  <= shifted;
         fill_q <= fill_after;
       end
     end
@@ -367,8 +428,14 @@ module pcp_dma_wr_ch
   `PCP_ASSERT(req_len_a, start |-> (req_i.len != '0), clk_i, rst_ni)
   `PCP_ASSERT(fill_range_a, fill_q <= FILL_W'(ACC_BYTES), clk_i, rst_ni)
   `PCP_ASSERT(complete_range_a, complete_q <= COMPLETE_W'(WR_BURST_QUEUE), clk_i, rst_ni)
-  `PCP_ASSERT(complete_count_a, complete_q + shape_count == addr_count, clk_i, rst_ni)
-  `PCP_ASSERT(final_data_a, (burst_end && shape.last) |-> last_taken_q, clk_i, rst_ni)
+  `PCP_ASSERT(complete_count_a, complete_q + shape_count + COMPLETE_W'(dest_valid_q) == addr_count,
+              clk_i, rst_ni)
+  `PCP_ASSERT(final_data_a, (burst_end && dest_final_q) |-> last_taken_q, clk_i, rst_ni)
+  `PCP_ASSERT(ring_half_a, RING_W'(rd_pos_q + RING_W'(fill_q)) == RING_W'(BEAT_BYTES * wr_half_q),
+              clk_i, rst_ni)
+  `PCP_ASSERT(dest_used_a, dest_valid_q |-> (dest_used_q == FILL_W'($countones(dest_strb_q))),
+              clk_i, rst_ni)
+  `PCP_ASSERT(dest_input_a, dest_valid_q |-> input_q, clk_i, rst_ni)
   `PCP_ASSERT(grant_valid_a, burst_grant_i |-> burst_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(open_range_a, open_q <= WR_OPEN_W'(WR_OPEN_MAX), clk_i, rst_ni)
   `PCP_ASSERT(open_ring_a, wr_slot_t'(tail_q - head_q) == wr_slot_t'(open_q), clk_i, rst_ni)
@@ -379,8 +446,9 @@ module pcp_dma_wr_ch
   `PCP_ASSERT(resp_issued_a, resp_valid_i |-> issued_valid, clk_i, rst_ni)
   `PCP_ASSERT(idle_quiet_a, (open_q == '0) |-> (!input_q && !addr_valid && !issued_valid), clk_i,
               rst_ni)
-  `PCP_ASSERT(idle_walker_a, (open_q == '0) |-> (walker_idle && split_idle && !shape_valid), clk_i,
-              rst_ni)
+  `PCP_ASSERT(idle_walker_a,
+              (open_q == '0) |-> (walker_idle && split_idle && !shape_valid && !dest_valid_q),
+              clk_i, rst_ni)
 
 `ifdef PCP_ASSERTIONS_ON
   // every queued or issued burst is counted by its own transfer
