@@ -156,6 +156,38 @@ PCP_TEST(slow_writer) {
   PCP_CHECK_EQ(gaps, 0, "cycles without write data inside a burst");
 }
 
+// one long write at one beat a cycle: from the first beat of its second burst to its last beat,
+// the write data channel never idles, whatever the buffer's offset in its first word. The first
+// burst leaves the buffer before the second is whole, so the gap after it is only noted
+PCP_TEST(wr_stream_rate) {
+  for (unsigned offset : {0u, 5u, 15u}) {
+    Env env(AxiMemConfig::fast(), 200'000);
+    std::vector<uint64_t> fired;
+    size_t second = 0;
+    env.tb.on_before_edge([&] {
+      Top* t = env.top();
+      if (!(t->m_axi_wvalid_o && t->m_axi_wready_i)) return;
+      fired.push_back(env.tb.cycle());
+      if (t->m_axi_wlast_o && second == 0) second = fired.size();
+    });
+    env.wr[WR_DEC_RESULT].gap_max = 0;
+    env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(16384, offset)));
+    env.run_until_quiet(100'000);
+    size_t expect = (offset + 16384 + 15) / 16;
+    check(fired.size() == expect, "%zu W beats of a 16 KB write at offset %u, expected %zu", fired.size(),
+          offset, expect);
+    if (second == 0 || second >= fired.size()) {
+      check(false, "no second burst at offset %u", offset);
+      continue;
+    }
+    uint64_t span = fired.back() - fired[second] + 1;
+    check(span == fired.size() - second, "%llu cycles for the %zu W beats from the second burst on, offset %u",
+          (unsigned long long)span, fired.size() - second, offset);
+    note("offset %u: %llu idle cycles after the first burst", offset,
+         (unsigned long long)(fired[second] - fired[second - 1] - 1));
+  }
+}
+
 // SLVERR and DECERR in mid-burst: the owning transfer fails, the others complete, every beat is taken
 PCP_TEST(read_error) {
   for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
