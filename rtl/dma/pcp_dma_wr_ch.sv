@@ -90,6 +90,9 @@ module pcp_dma_wr_ch
   logic         shape_ready;
   logic         shape_valid;
   burst_shape_t shape;
+  logic         shape_bypass;
+  logic         head_valid;
+  burst_shape_t head;
   logic         addr_ready;
   logic         addr_valid;
   logic [COMPLETE_W-1:0] complete_q;
@@ -244,7 +247,7 @@ module pcp_dma_wr_ch
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
-    .in_valid_i  (split_ready),
+    .in_valid_i  (split_ready && !shape_bypass),
     .in_ready_o  (shape_ready),
     .in_data_i   (split_burst.shape),
     .out_valid_o (shape_valid),
@@ -304,17 +307,22 @@ module pcp_dma_wr_ch
     .count_o     (issued_count)
   );
 
-  // next destination beat, from the head shape or the next beat of the same burst
-  assign dest_free = !dest_valid_q || burst_end;
-  assign dest_step = emit && !dest_end_q;
+  // next destination beat, from the head shape or the next beat of the same burst. A new shape
+  // goes straight to a free destination beat while the queue is empty, so that the stage adds no
+  // cycle to a transfer
+  assign dest_free    = !dest_valid_q || burst_end;
+  assign dest_step    = emit && !dest_end_q;
+  assign shape_bypass = split_ready && !shape_valid && dest_free;
+  assign head_valid   = shape_valid || split_ready;
+  assign head         = shape_valid ? shape : split_burst.shape;
 
   always_comb begin
     if (dest_valid_q && !dest_end_q) begin
       next_low  = '0;
       next_high = (dest_left_q == burst_len_t'(1)) ? dest_last_off_q : '1;
     end else begin
-      next_low  = shape.first_off;
-      next_high = (shape.len == '0) ? shape.last_off : '1;
+      next_low  = head.first_off;
+      next_high = (head.len == '0) ? head.last_off : '1;
     end
     next_used = FILL_W'(next_high) - FILL_W'(next_low) + 1'b1;
     for (int j = 0; j < int'(BEAT_BYTES); j++) begin
@@ -339,15 +347,15 @@ module pcp_dma_wr_ch
       dest_end_q  <= (dest_left_q == burst_len_t'(1));
       dest_left_q <= dest_left_q - 1'b1;
     end else if (dest_free) begin
-      dest_valid_q <= shape_valid;
-      if (shape_valid) begin
+      dest_valid_q <= head_valid;
+      if (head_valid) begin
         dest_low_q      <= next_low;
         dest_used_q     <= next_used;
         dest_strb_q     <= next_strb;
-        dest_end_q      <= (shape.len == '0);
-        dest_final_q    <= shape.last;
-        dest_left_q     <= shape.len;
-        dest_last_off_q <= shape.last_off;
+        dest_end_q      <= (head.len == '0);
+        dest_final_q    <= head.last;
+        dest_left_q     <= head.len;
+        dest_last_off_q <= head.last_off;
       end
     end
   end
