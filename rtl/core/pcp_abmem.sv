@@ -117,9 +117,12 @@ module pcp_abmem
   // alpha registers of nodes of length 64 and below, one set per slot. The array is packed
   // because the slots together exceed the largest memory that synthesis infers.
   llr_t  [L_MAX-1:0][AREG_VALUES-1:0] areg_q;
-  path_t areg_rd_slot;
+  path_t areg_rd_slot_q;
 
-  assign areg_rd_slot = list_on ? beat_c3_i.rd_slot : '0;
+  // slot of the c3 read, taken in c2 to keep the list size decode out of the operand path
+  always_ff @(posedge clk_i) begin
+    areg_rd_slot_q <= list_on ? beat_c2_i.rd_slot : '0;
+  end
 
   always_ff @(posedge clk_i) begin
     if (beat_c3_i.valid && beat_c3_i.wr_reg) begin
@@ -144,8 +147,8 @@ module pcp_abmem
           if (j < (1 << (s - 1))) begin
             for (int unsigned w = 0; w * LANES < (1 << (s - 1)); w++) begin
               if ((1 << (s - 1)) <= LANES || 32'(beat_c3_i.word) == w) begin
-                reg_a_o[j] = areg_q[areg_rd_slot][areg_off(s) + w * LANES + j];
-                reg_b_o[j] = areg_q[areg_rd_slot][areg_off(s) + (1 << (s - 1)) + w * LANES + j];
+                reg_a_o[j] = areg_q[areg_rd_slot_q][areg_off(s) + w * LANES + j];
+                reg_b_o[j] = areg_q[areg_rd_slot_q][areg_off(s) + (1 << (s - 1)) + w * LANES + j];
               end
             end
           end
@@ -643,6 +646,9 @@ module pcp_abmem
   `PCP_ASSERT(list_beta_read_inside_a, rd_en == '0 || beta_read_inside, clk_i, rst_ni)
   `PCP_ASSERT(list_beta_write_inside_a, beta_write_inside, clk_i, rst_ni)
   `PCP_ASSERT(list_node_write_own_path_a, node_write_own, clk_i, rst_ni)
+  `PCP_ASSERT(areg_slot_of_beat_a,
+              !beat_c3_i.valid || areg_rd_slot_q == (list_on ? beat_c3_i.rd_slot : '0), clk_i,
+              rst_ni)
 `endif
 
   `PCP_ASSERT(cw_consumer_apart_a, !(cw_rd_en_i && beat_c1_i.valid && beat_c1_i.op == OP_G), clk_i,
