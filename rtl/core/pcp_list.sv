@@ -183,28 +183,38 @@ module pcp_list
   assign busy_o = (phase_q != PHASE_IDLE);
 
   // node results
+  lrb_t [L_MAX-1:0][LRB_MAX-1:0] lrb_d;
+  logic [L_MAX-1:0]              parity_d;
+
+  always_comb begin
+    lrb_d    = lrb_q;
+    parity_d = parity_q;
+    if (res_take && res_i.op inside {OP_RATE1, OP_SPC}) begin
+      lrb_d[res_i.path]    = res_i.lrb;
+      parity_d[res_i.path] = res_i.parity;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (res_take) begin
-      unique case (res_i.op)
-        OP_REP, OP_LEAF_IF: begin
-          pen0_q[res_i.path] <= res_i.pen0;
-          pen1_q[res_i.path] <= res_i.pen1;
-        end
-        OP_RATE1, OP_SPC: begin
-          lrb_q[res_i.path]    <= res_i.lrb;
-          parity_q[res_i.path] <= res_i.parity;
-        end
-        default: ;
-      endcase
+    lrb_q    <= lrb_d;
+    parity_q <= parity_d;
+    if (res_take && res_i.op inside {OP_REP, OP_LEAF_IF}) begin
+      pen0_q[res_i.path] <= res_i.pen0;
+      pen1_q[res_i.path] <= res_i.pen1;
     end
   end
 
   // candidate metrics
-  path_t [L_MAX-1:0] lrb_slot;
-  path_t [L_MAX-1:0] lrb_slot_q;
-  logic [L_MAX-1:0]  flipped;
-  pm_t [CANDS-1:0]   cand_metric;
-  logic [CANDS-1:0]  cand_valid;
+  path_t [L_MAX-1:0]            lrb_slot;
+  path_t [L_MAX-1:0]            lrb_slot_d;
+  path_t [L_MAX-1:0]            lrb_slot_q;
+  logic [T_W-1:0]               position_d;
+  logic [L_MAX-1:0][LMAG_W-1:0] slot_mag_t_q;
+  logic [L_MAX-1:0][LMAG_W-1:0] slot_mag_0_q;
+  logic [L_MAX-1:0]             slot_parity_q;
+  logic [L_MAX-1:0]             flipped;
+  pm_t [CANDS-1:0]              cand_metric;
+  logic [CANDS-1:0]             cand_valid;
 
   always_comb begin
     for (int unsigned p = 0; p < L_MAX; p++) begin
@@ -224,12 +234,11 @@ module pcp_list
     .load_i     (step_load),
     .op_i       (op_q),
     .first_i    (first_step),
-    .position_i (position),
     .active_i   (active_q),
     .metric_i   (metric_q),
-    .lrb_slot_i (lrb_slot_q),
-    .lrb_i      (lrb_q),
-    .parity_i   (parity_q),
+    .mag_t_i    (slot_mag_t_q),
+    .mag_0_i    (slot_mag_0_q),
+    .parity_i   (slot_parity_q),
     .pen0_i     (pen0_q),
     .pen1_i     (pen1_q),
     .flipped_i  (flipped),
@@ -255,15 +264,36 @@ module pcp_list
 
   // leaf slot of each row, registered to keep the stage select out of the load cycle. Rows hold
   // still through the wait, and a step write moves each slot with its row.
-  always_ff @(posedge clk_i) begin
+  always_comb begin
+    lrb_slot_d = lrb_slot;
     if (step_write) begin
+      lrb_slot_d = lrb_slot_q;
       for (int unsigned r = 0; r < L_MAX; r++) begin
         if (ACTIVE_W'(r) < keep) begin
-          lrb_slot_q[r] <= lrb_slot_q[origin[r][CAND_W-1:1]];
+          lrb_slot_d[r] = lrb_slot_q[origin[r][CAND_W-1:1]];
         end
       end
-    end else begin
-      lrb_slot_q <= lrb_slot;
+    end
+  end
+
+  // position of the next cycle, as the phase control sets it
+  always_comb begin
+    position_d = position;
+    if (phase_q == PHASE_IDLE && cmd_take) begin
+      position_d = (cmd_i.op == OP_SPC) ? T_W'(1) : '0;
+    end else if (step_write) begin
+      position_d = position + 1'b1;
+    end
+  end
+
+  // magnitudes and parity of each row's leaf slot, selected a cycle ahead from the next
+  // slots, position and node results, so that the load cycle holds only the adders
+  always_ff @(posedge clk_i) begin
+    lrb_slot_q <= lrb_slot_d;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      slot_mag_t_q[p]  <= lrb_d[lrb_slot_d[p]][position_d].mag;
+      slot_mag_0_q[p]  <= lrb_d[lrb_slot_d[p]][0].mag;
+      slot_parity_q[p] <= parity_d[lrb_slot_d[p]];
     end
   end
 
@@ -394,6 +424,7 @@ module pcp_list
   `PCP_ASSERT(res_path_a, !res_take || ACTIVE_W'(res_i.path) < active_q, clk_i, rst_ni)
   `PCP_ASSERT(res_not_in_step_a, !res_i.valid || phase_q != PHASE_STEP, clk_i, rst_ni)
   `PCP_ASSERT(lrb_slot_current_a, phase_q != PHASE_STEP || lrb_slot_q == lrb_slot, clk_i, rst_ni)
+  `PCP_ASSERT(spc_order_a, !(step_load && op_q == OP_SPC) || position != '0, clk_i, rst_ni)
   `PCP_ASSERT(res_op_a,
               !res_take || res_i.op inside {OP_RATE0, OP_REP, OP_LEAF_IF, OP_RATE1, OP_SPC}, clk_i,
               rst_ni)
@@ -550,6 +581,22 @@ module pcp_list
     end
   end
 
+  // the early select against the slot registers. Idle is left out because its first cycle
+  // after reset follows a select made while the phase control was held.
+  logic slot_select_ok;
+
+  always_comb begin
+    slot_select_ok = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (slot_mag_t_q[p] != lrb_q[lrb_slot_q[p]][position].mag
+          || slot_mag_0_q[p] != lrb_q[lrb_slot_q[p]][0].mag
+          || slot_parity_q[p] != parity_q[lrb_slot_q[p]]) begin
+        slot_select_ok = 1'b0;
+      end
+    end
+  end
+
+  `PCP_ASSERT(slot_select_a, phase_q == PHASE_IDLE || slot_select_ok, clk_i, rst_ni)
   `PCP_ASSERT(ptr_fresh_set_a, !(set_i.valid && !shut) || set_fresh, clk_i, rst_ni)
   `PCP_ASSERT(ptr_fresh_rows_a, !(phase_q == PHASE_STEP) || rows_fresh, clk_i, rst_ni)
 `endif
