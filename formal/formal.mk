@@ -27,8 +27,10 @@ FORMAL_RTL_dma_wr      := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/p
 FORMAL_DEFS_list   := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
 FORMAL_DEFS_llr_fe := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
 
-# the list manager proves the survivor order first, and its other properties assume it
-FORMAL_TASKS_list := prove_sort prove_paths cover
+# the list manager proves the survivor order first, and its other properties assume it. The
+# leaf-slot operands selected ahead of the candidate load are proved apart, with boolector, which
+# closes that proof where yices runs out of time.
+FORMAL_TASKS_list := prove_sort prove_paths prove_select cover
 
 # the write side closes only as a bounded proof
 FORMAL_TASKS_dma_wr := bmc cover

@@ -612,4 +612,21 @@ module pcp_list_props
   cand_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !((u_list.phase_q == 2'd2) && (u_list.cycle_q != '0)) || (cand_valid == cand_expected));
 
+  // leaf-slot operands of the candidates, selected a cycle ahead of the load
+  logic slot_select_ok;
+
+  always_comb begin
+    slot_select_ok = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if ((u_list.slot_mag_t_q[p] != u_list.lrb_q[u_list.lrb_slot_q[p]][u_list.position].mag) ||
+          (u_list.slot_mag_0_q[p] != u_list.lrb_q[u_list.lrb_slot_q[p]][0].mag) ||
+          (u_list.slot_parity_q[p] != u_list.parity_q[u_list.lrb_slot_q[p]])) begin
+        slot_select_ok = 1'b0;
+      end
+    end
+  end
+
+  slot_select_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_list.phase_q == 2'd0) || slot_select_ok);
+
 endmodule
