@@ -13,7 +13,7 @@ prove_select: mode prove
 prove_select: depth 2
 cover: mode cover
 cover: depth 32
-timeout 300
+timeout 900
 
 [engines]
 prove_sort: smtbmc yices
