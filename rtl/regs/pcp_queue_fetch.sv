@@ -47,10 +47,16 @@ module pcp_queue_fetch
   localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
 
+  localparam int unsigned UPPER_W = RING_IDX_W - FETCH_W;
+  localparam int unsigned SLOT_W = (1 << RING_LOG2_W) - 1;
+  localparam int unsigned LOW_W = SLOT_W + DESC_ALIGN_LOG2;
+
   typedef logic [$clog2(DESC_BEATS)-1:0] beat_cnt_t;
   typedef logic [FETCH_W-1:0] fetch_cnt_t;
+  typedef logic [UPPER_W-1:0] upper_t;
 
   ring_idx_t  cons_q      [RINGS];
+  upper_t     cons_next_q [RINGS];
   logic       halt_q      [RINGS];
   logic       error       [RINGS];
   logic       eligible    [RINGS];
@@ -61,6 +67,9 @@ module pcp_queue_fetch
   logic       low         [RINGS];
   fetch_cnt_t wanted      [RINGS];
   fetch_cnt_t count       [RINGS];
+  ring_idx_t  ring_mask   [RINGS];
+  ring_idx_t  ring_slot   [RINGS];
+  addr_t      ring_addr   [RINGS];
 
   logic       busy_q;
   logic       ring_q;
@@ -101,18 +110,40 @@ module pcp_queue_fetch
   assign low[ENC]      = enc_low_i;
   assign unused_cfg    = ^{cfg_i.cpl_en, cfg_i.cpl_ring, cfg_i.cpl_cons};
 
+  // the slot is added to the low base bits alone, and their carry selects the upper base bits or
+  // their increment, to keep a long carry chain off the slot path
+  function automatic addr_t entry_addr(input addr_t ring_base, input logic [SLOT_W-1:0] entry);
+    logic [LOW_W:0]              low_sum;
+    logic [AXI_ADDR_W-LOW_W-1:0] high;
+    low_sum = {1'b0, ring_base[LOW_W-1:0]} + {1'b0, entry, DESC_ALIGN_LOG2'(0)};
+    high    = low_sum[LOW_W] ? ring_base[AXI_ADDR_W-1:LOW_W] + 1'b1 : ring_base[AXI_ADDR_W-1:LOW_W];
+    return {high, low_sum[LOW_W-1:0]};
+  endfunction
+
   // descriptors per ring: what the producer index and the ring's end allow, then what fits
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
-      ring_idx_t pending;
-      ring_idx_t to_end;
-      ring_idx_t mask;
+      logic       borrow;
+      logic       near;
+      fetch_cnt_t span;
+      ring_idx_t  to_end;
       fetch_cnt_t limit;
-      pending   = prod[r] - cons_q[r];
-      mask      = ring_idx_t'(((RING_IDX_W + 1)'(1) << ring[r].size_log2) - 1'b1);
-      to_end    = mask - (cons_q[r] & mask);
-      limit     = (pending < ring_idx_t'(FETCH_MAX)) ? fetch_cnt_t'(pending) : fetch_cnt_t'(FETCH_MAX);
-      wanted[r] = (to_end < ring_idx_t'(limit)) ? fetch_cnt_t'(to_end) + 1'b1 : limit;
+
+      // the upper bits of PROD are compared with those of CONS and of CONS plus one, held in a
+      // register, to keep a subtractor off the PROD path; PROD - CONS is below 2^FETCH_W only
+      // when one of them matches
+      {borrow, span} = {1'b0, prod[r][FETCH_W-1:0]} - {1'b0, cons_q[r][FETCH_W-1:0]};
+      near           = borrow ? (prod[r][RING_IDX_W-1:FETCH_W] == cons_next_q[r])
+                              : (prod[r][RING_IDX_W-1:FETCH_W] == cons_q[r][RING_IDX_W-1:FETCH_W]);
+      limit          = (near && (span < fetch_cnt_t'(FETCH_MAX))) ? span : fetch_cnt_t'(FETCH_MAX);
+
+      ring_mask[r] = ring_idx_t'(((RING_IDX_W + 1)'(1) << ring[r].size_log2) - 1'b1);
+      ring_slot[r] = cons_q[r] & ring_mask[r];
+      ring_addr[r] = entry_addr(ring[r].base, SLOT_W'(ring_slot[r]));
+      to_end       = ~cons_q[r] & ring_mask[r];
+
+      wanted[r] = ((to_end[RING_IDX_W-1:FETCH_W] == '0) && (to_end[FETCH_W-1:0] < limit)) ?
+                  to_end[FETCH_W-1:0] + 1'b1 : limit;
       count[r]  = (room[r] < wanted[r]) ? room[r] : wanted[r];
 
       // a partial burst waits until the queue runs low, so that bursts stay long
@@ -131,9 +162,9 @@ module pcp_queue_fetch
   assign ring_sel    = retry_q ? ring_q : pick;
   assign fetch_count = retry_q ? fetch_cnt_t'(1) : count[pick];
 
-  assign slot_mask  = ring_idx_t'(((RING_IDX_W + 1)'(1) << ring[ring_sel].size_log2) - 1'b1);
-  assign slot       = cons_q[ring_sel] & slot_mask;
-  assign fetch_addr = ring[ring_sel].base + AXI_ADDR_W'({slot, DESC_ALIGN_LOG2'(0)});
+  assign slot_mask  = ring_mask[ring_sel];
+  assign slot       = ring_slot[ring_sel];
+  assign fetch_addr = ring_addr[ring_sel];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,14 +262,18 @@ module pcp_queue_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < RINGS; r++) begin
-        cons_q[r] <= '0;
-        halt_q[r] <= 1'b0;
+        cons_q[r]      <= '0;
+        cons_next_q[r] <= upper_t'(1);
+        halt_q[r]      <= 1'b0;
       end
     end else begin
       for (int r = 0; r < RINGS; r++) begin
         halt_q[r] <= enabled[r] && (halt_q[r] || error[r]);
         if (desc_valid_q && (ring_q == 1'(r))) begin
           cons_q[r] <= cons_q[r] + 1'b1;
+          if (&cons_q[r][FETCH_W-1:0]) begin
+            cons_next_q[r] <= cons_next_q[r] + 1'b1;
+          end
         end
       end
     end
@@ -274,5 +309,9 @@ module pcp_queue_fetch
   `PCP_ASSERT(request_in_ring_a,
               issue |-> (32'(slot) + 32'(fetch_count)) <= (32'(slot_mask) + 32'd1), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
+  `PCP_ASSERT(dec_cons_next_a, cons_next_q[DEC] == cons_q[DEC][RING_IDX_W-1:FETCH_W] + 1'b1, clk_i,
+              rst_ni)
+  `PCP_ASSERT(enc_cons_next_a, cons_next_q[ENC] == cons_q[ENC][RING_IDX_W-1:FETCH_W] + 1'b1, clk_i,
+              rst_ni)
 
 endmodule
