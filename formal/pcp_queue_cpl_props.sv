@@ -556,6 +556,8 @@ module pcp_queue_cpl_props
 
   state_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (u_cpl.retire_q.valid == retire_due_q) && (u_cpl.prod_q == counted_q) && (u_cpl.halt_q == halt_q) && (rtl_held == held_q) &&
+    (u_cpl.take_index_q == counted_q + ring_idx_t'(held_q)) && (u_cpl.raise_q == pending_new) &&
+    (u_cpl.send_index_q + ring_idx_t'(u_cpl.raise_q) == counted_q + ring_idx_t'(rtl_flight)) &&
     (take_ptr_q == SEQ_W'(u_cpl.tail_q)) && (held_q <= POS_W'(RECORDS)) &&
     (rtl_flight <= held_q) && ((RING_IDX_W + 1)'(held_q) <= ring_size) &&
     ((RING_IDX_W + 1)'(ring_idx_t'(counted_q + ring_idx_t'(held_q) - cons_q)) <= ring_size) &&

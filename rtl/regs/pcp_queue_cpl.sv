@@ -52,6 +52,8 @@ module pcp_queue_cpl
   localparam int unsigned PTR_W = $clog2(RECORDS);
   localparam int unsigned POS_W = PTR_W + 1;
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
+  localparam int unsigned SLOT_W = (1 << RING_LOG2_W) - 1;
+  localparam int unsigned LOW_W = SLOT_W + CPL_ALIGN_LOG2;
 
   // record positions carry one bit above the entry index, so that full and empty differ
   typedef logic [POS_W-1:0] pos_t;
@@ -83,6 +85,9 @@ module pcp_queue_cpl
   entry_t      send_q;
   dma_req_t    req_q;
   ring_idx_t   prod_q;
+  ring_idx_t   take_index_q;
+  ring_idx_t   send_index_q;
+  logic        raise_q;
   logic        halt_q;
   retire_t     retire_q;
 
@@ -110,7 +115,6 @@ module pcp_queue_cpl
   logic [RING_IDX_W:0] ring_size;
   ring_idx_t   take_fill;
   ring_idx_t   fill;
-  ring_idx_t   send_index;
   ring_idx_t   send_fill;
   logic        can_take;
   logic        can_send;
@@ -127,6 +131,16 @@ module pcp_queue_cpl
   assign unused_cfg = ^{cfg_i.dec_en, cfg_i.enc_en, cfg_i.stop, cfg_i.dec_ring, cfg_i.enc_ring,
                         cfg_i.dec_prod, cfg_i.enc_prod};
 
+  // the slot is added to the low base bits alone, and their carry selects the upper base bits or
+  // their increment, to keep a long carry chain off the slot path
+  function automatic addr_t entry_addr(input addr_t ring_base, input logic [SLOT_W-1:0] entry);
+    logic [LOW_W:0]              low_sum;
+    logic [AXI_ADDR_W-LOW_W-1:0] high;
+    low_sum = {1'b0, ring_base[LOW_W-1:0]} + {1'b0, entry, CPL_ALIGN_LOG2'(0)};
+    high    = low_sum[LOW_W] ? ring_base[AXI_ADDR_W-1:LOW_W] + 1'b1 : ring_base[AXI_ADDR_W-1:LOW_W];
+    return {high, low_sum[LOW_W-1:0]};
+  endfunction
+
   // a decode job is done once its combining write-back has reported its last response
   assign comb_wait   = dec_done_i.buf_valid && comb_pending_i[dec_done_i.buf_id];
   assign comb_failed = dec_done_i.buf_valid && (comb_status_i[dec_done_i.buf_id] != ST_OK);
@@ -141,9 +155,8 @@ module pcp_queue_cpl
   assign outstanding = (OPEN_W + 1)'(in_flight) + (OPEN_W + 1)'(drop_q);
   assign ring_size  = (RING_IDX_W + 1)'(1) << cfg_i.cpl_ring.size_log2;
   assign ring_mask  = ring_idx_t'(ring_size - 1'b1);
-  assign take_fill  = prod_q + ring_idx_t'(held) - cfg_i.cpl_cons;
-  assign send_index = prod_q + ring_idx_t'(in_flight);
-  assign send_fill  = send_index - cfg_i.cpl_cons;
+  assign take_fill  = take_index_q - cfg_i.cpl_cons;
+  assign send_fill  = send_index_q - cfg_i.cpl_cons;
 
   // a token is taken only when its record has a place in the ring, so a full ring stalls the
   // engine
@@ -222,6 +235,8 @@ module pcp_queue_cpl
   assign beat_hs = wr_beat_valid_o && wr_beat_ready_i;
   assign raise   = can_send && ((state_q == SEND_IDLE) || ((state_q == SEND_BEAT1) && beat_hs));
 
+  // the request is loaded in every cycle in which it is not offered, so that the DMA's beat
+  // ready, which arrives late, only reaches the few registers that raise updates
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SEND_IDLE;
@@ -237,9 +252,10 @@ module pcp_queue_cpl
       endcase
 
       if (raise) begin
-        send_q     <= entry_t'(issue_q);
-        req_q.addr <= cfg_i.cpl_ring.base +
-                      AXI_ADDR_W'({send_index & ring_mask, CPL_ALIGN_LOG2'(0)});
+        send_q <= entry_t'(issue_q);
+      end
+      if (state_q != SEND_REQ) begin
+        req_q.addr <= entry_addr(cfg_i.cpl_ring.base, SLOT_W'(send_index_q & ring_mask));
         req_q.len  <= 32'(CPL_BYTES);
         req_q.sg   <= 1'b0;
       end
@@ -264,26 +280,39 @@ module pcp_queue_cpl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q   <= '0;
-      issue_q  <= '0;
-      tail_q   <= '0;
-      drop_q   <= '0;
-      prod_q   <= '0;
-      halt_q   <= 1'b0;
-      retire_q <= '0;
+      head_q       <= '0;
+      issue_q      <= '0;
+      tail_q       <= '0;
+      drop_q       <= '0;
+      prod_q       <= '0;
+      take_index_q <= '0;
+      send_index_q <= '0;
+      raise_q      <= 1'b0;
+      halt_q       <= 1'b0;
+      retire_q     <= '0;
     end else begin
       halt_q         <= cfg_i.cpl_en && (halt_q || resp_error);
+      raise_q        <= raise;
       retire_q.valid <= 1'b0;
 
       if (take) begin
-        tail_q <= tail_q + 1'b1;
+        tail_q       <= tail_q + 1'b1;
+        take_index_q <= take_index_q + 1'b1;
       end
 
+      // the ring index to send follows a raise one cycle late, as no raise can follow in that
+      // cycle; a failed response rewinds it over that pending step
       if (resp_error) begin
-        issue_q <= head_q;
-        drop_q  <= OPEN_W'(in_flight - 1'b1);
-      end else if (raise) begin
-        issue_q <= issue_q + 1'b1;
+        issue_q      <= head_q;
+        send_index_q <= prod_q;
+        drop_q       <= OPEN_W'(in_flight - 1'b1);
+      end else begin
+        if (raise) begin
+          issue_q <= issue_q + 1'b1;
+        end
+        if (raise_q) begin
+          send_index_q <= send_index_q + 1'b1;
+        end
       end
 
       if (resp_drop) begin
@@ -352,6 +381,10 @@ module pcp_queue_cpl
   `PCP_ASSERT(full_no_record_a, ring_full_o |-> !take && !raise, clk_i, rst_ni)
   `PCP_ASSERT(halt_enabled_a, $rose(halt_q) |-> $past(resp_error) && $past(cfg_i.cpl_en), clk_i,
               rst_ni)
+  `PCP_ASSERT(take_index_a, take_index_q == prod_q + ring_idx_t'(held), clk_i, rst_ni)
+  `PCP_ASSERT(send_index_a, send_index_q + ring_idx_t'(raise_q) == prod_q + ring_idx_t'(in_flight),
+              clk_i, rst_ni)
+  `PCP_ASSERT(raise_once_a, raise_q |-> (state_q == SEND_REQ) && !raise, clk_i, rst_ni)
   `PCP_ASSERT(rewrite_at_failed_a, resp_error |=> (issue_q == head_q) && (prod_q == $past(prod_q)),
               clk_i, rst_ni)
 
