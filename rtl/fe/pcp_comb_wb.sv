@@ -134,7 +134,7 @@ module pcp_comb_wb
     wr_beat_o.last = last_beat;
     for (int j = 0; j < int'(CHUNK); j++) begin
       logic [CH_W-1:0] sum;
-      sum = word[(32'(sub_q) << CHUNK_LOG2) + j];
+      sum = word[((SUB_LOG2 > 0) ? (32'(sub_q) << CHUNK_LOG2) : 32'd0) + j];
       wr_beat_o.data[8*j +: 8] = 8'(signed'(sum));
     end
   end
