@@ -1,6 +1,9 @@
 #ifndef PCP_TB_H
 #define PCP_TB_H
 
+#include <algorithm>
+#include <cerrno>
+#include <csignal>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -8,9 +11,16 @@
 #include <cstring>
 #include <exception>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
+
+#include <poll.h>
+#include <sys/mman.h>
+#include <sys/prctl.h>
+#include <sys/wait.h>
+#include <unistd.h>
 
 #include "axi_mem.h"
 #include "verilated.h"
@@ -37,6 +47,12 @@ struct TestState {
 inline TestState& test_state() {
   static TestState state;
   return state;
+}
+
+// counts kept over the whole run; a parallel run adds those of its workers before its closing tests
+inline std::map<std::string, unsigned>& tallies() {
+  static std::map<std::string, unsigned> counts;
+  return counts;
 }
 
 inline void vfail(const char* fmt, va_list ap) {
@@ -118,6 +134,9 @@ struct Options {
   uint64_t cycle_limit = 0;
   std::vector<std::string> verilator_args;
   std::string coverage_dir;
+  unsigned jobs = 1;
+  std::vector<std::string> first;
+  std::vector<std::string> after_all;
 };
 
 inline Options& options() {
@@ -274,6 +293,230 @@ class Tb {
 
 // main
 
+inline bool run_test(const TestEntry& t) {
+  const Options& opts = options();
+  TestState& s = test_state();
+  s = TestState();
+  s.name = t.name;
+  s.verbose = opts.verbose;
+  uint64_t h = 1469598103934665603ULL;
+  for (const char* p = t.name; *p; p++) h = (h ^ uint8_t(*p)) * 1099511628211ULL;
+  s.seed = opts.seed * 0x9E3779B97F4A7C15ULL ^ h;
+  if (opts.verbose) fprintf(stderr, "[RUN ] %s seed %llu\n", t.name, (unsigned long long)opts.seed);
+  try {
+    t.fn();
+  } catch (TestAbort&) {
+  } catch (std::exception& e) {
+    fail("exception: %s", e.what());
+  }
+  if (s.checks == 0 && s.failures.empty()) fail("test made no checks");
+  if (s.failures.empty()) {
+    printf("[PASS] %s (%u checks, %llu cycles)\n", t.name, s.checks, (unsigned long long)s.cycles);
+  } else {
+    printf("[FAIL] %s (seed %llu)\n", t.name, (unsigned long long)opts.seed);
+    for (auto& f : s.failures) printf("    %s\n", f.c_str());
+  }
+  fflush(stdout);
+  return s.failures.empty();
+}
+
+// +jobs=N runs the tests in N worker processes, each taking the next test that no worker has
+// started, those named by +first= ahead of the rest so that the longest start at once. The tests
+// named by +after_all= run afterwards in this process, with the tallies of every worker added to its
+// own. A worker that ends during a test fails that test.
+enum TestProgress : int { kPending, kRunning, kPassed, kFailed };
+
+struct ParallelResult {
+  unsigned passed = 0;
+  unsigned failed = 0;
+  std::vector<TestEntry> after_all;
+};
+
+struct WorkBoard {
+  int next;
+  int stop;
+};
+
+inline void work(const std::vector<TestEntry>& tests, WorkBoard* board, int worker, int tally_fd) {
+  int* progress = reinterpret_cast<int*>(board + 1);
+  int* owner = progress + tests.size();
+  tallies().clear();
+  prctl(PR_SET_PDEATHSIG, SIGKILL);
+
+  // a large buffer, so that the lines of one test reach the log in one write
+  static char buffer[1 << 20];
+  setvbuf(stdout, buffer, _IOFBF, sizeof buffer);
+
+  for (;;) {
+    if (options().fail_fast && __atomic_load_n(&board->stop, __ATOMIC_SEQ_CST)) break;
+    const int index = __atomic_fetch_add(&board->next, 1, __ATOMIC_SEQ_CST);
+    if (index >= int(tests.size())) break;
+    __atomic_store_n(&owner[index], worker, __ATOMIC_SEQ_CST);
+    __atomic_store_n(&progress[index], int(kRunning), __ATOMIC_SEQ_CST);
+    const bool passed = run_test(tests[index]);
+
+    // the tallies of each finished test go back as lines of count and name
+    std::string text;
+    for (auto& tally : tallies()) text += std::to_string(tally.second) + " " + tally.first + "\n";
+    tallies().clear();
+    for (size_t done = 0; done < text.size();) {
+      const ssize_t written = write(tally_fd, text.data() + done, text.size() - done);
+      if (written <= 0) _exit(3);
+      done += size_t(written);
+    }
+
+    __atomic_store_n(&progress[index], int(passed ? kPassed : kFailed), __ATOMIC_SEQ_CST);
+    if (!passed) __atomic_store_n(&board->stop, 1, __ATOMIC_SEQ_CST);
+  }
+  close(tally_fd);
+  fflush(stdout);
+  _exit(0);
+}
+
+inline std::string exit_text(int status) {
+  if (WIFSIGNALED(status)) return "signal " + std::to_string(WTERMSIG(status));
+  return "exit status " + std::to_string(WEXITSTATUS(status));
+}
+
+inline ParallelResult run_parallel(const std::vector<TestEntry>& selected) {
+  const Options& opts = options();
+  ParallelResult result;
+  auto named = [](const std::vector<std::string>& names, const TestEntry& t) {
+    return std::find(names.begin(), names.end(), std::string(t.name)) != names.end();
+  };
+  std::vector<TestEntry> tests;
+  for (auto& t : selected) (named(opts.after_all, t) ? result.after_all : tests).push_back(t);
+  auto rank = [&](const TestEntry& t) {
+    return std::find(opts.first.begin(), opts.first.end(), std::string(t.name)) - opts.first.begin();
+  };
+  std::stable_sort(tests.begin(), tests.end(), [&](const TestEntry& a, const TestEntry& b) { return rank(a) < rank(b); });
+  const int count = int(tests.size());
+  if (count == 0) return result;
+  const int jobs = std::min(int(opts.jobs), count);
+
+  // the board: next test, stop flag, then the progress and worker of every test
+  const size_t bytes = sizeof(WorkBoard) + 2 * sizeof(int) * size_t(count);
+  void* memory = mmap(nullptr, bytes, PROT_READ | PROT_WRITE, MAP_SHARED | MAP_ANONYMOUS, -1, 0);
+  if (memory == MAP_FAILED) {
+    printf("[FAIL] parallel run: no shared memory for the workers (%s)\n", strerror(errno));
+    result.failed = unsigned(count);
+    return result;
+  }
+  auto* board = static_cast<WorkBoard*>(memory);
+  int* progress = reinterpret_cast<int*>(board + 1);
+  int* owner = progress + count;
+  memset(memory, 0, bytes);
+  for (int i = 0; i < count; i++) owner[i] = -1;
+
+  // start the workers
+  std::vector<pid_t> pids;
+  std::vector<int> pipes;
+  std::vector<std::string> returned;
+  fflush(stdout);
+  fflush(stderr);
+  for (int worker = 0; worker < jobs; worker++) {
+    int fds[2];
+    if (pipe(fds) != 0) break;
+    const pid_t pid = fork();
+    if (pid < 0) {
+      close(fds[0]);
+      close(fds[1]);
+      break;
+    }
+    if (pid == 0) {
+      for (int fd : pipes) close(fd);
+      close(fds[0]);
+      work(tests, board, worker, fds[1]);
+    }
+    close(fds[1]);
+    pids.push_back(pid);
+    pipes.push_back(fds[0]);
+    returned.emplace_back();
+  }
+  if (pids.empty()) {
+    printf("[FAIL] parallel run: no worker started (%s)\n", strerror(errno));
+    result.failed = unsigned(count);
+    munmap(memory, bytes);
+    return result;
+  }
+
+  // read the tallies until every worker has closed its pipe
+  std::vector<pollfd> waiting;
+  for (int fd : pipes) waiting.push_back({fd, POLLIN, 0});
+  size_t open_pipes = waiting.size();
+  while (open_pipes > 0) {
+    if (poll(waiting.data(), waiting.size(), -1) < 0) {
+      if (errno == EINTR) continue;
+      break;
+    }
+    for (size_t w = 0; w < waiting.size(); w++) {
+      if (waiting[w].fd < 0 || waiting[w].revents == 0) continue;
+      char chunk[4096];
+      const ssize_t got = read(waiting[w].fd, chunk, sizeof chunk);
+      if (got > 0) {
+        returned[w].append(chunk, size_t(got));
+      } else if (got == 0 || errno != EINTR) {
+        close(waiting[w].fd);
+        waiting[w].fd = -1;
+        open_pipes--;
+      }
+    }
+  }
+  std::vector<int> statuses(pids.size(), 0);
+  for (size_t w = 0; w < pids.size(); w++) {
+    while (waitpid(pids[w], &statuses[w], 0) < 0 && errno == EINTR) {
+    }
+  }
+
+  // the tallies of every finished test, those of a worker that ended early included
+  for (size_t w = 0; w < pids.size(); w++) {
+    size_t start = 0;
+    for (;;) {
+      const size_t end = returned[w].find('\n', start);
+      if (end == std::string::npos) break;
+      const std::string line = returned[w].substr(start, end - start);
+      const size_t space = line.find(' ');
+      if (space != std::string::npos)
+        tallies()[line.substr(space + 1)] += unsigned(strtoul(line.c_str(), nullptr, 10));
+      start = end + 1;
+    }
+  }
+
+  // every test passed, failed, was cut off by its worker's end, or was never started
+  const bool stopped = opts.fail_fast && board->stop;
+  std::vector<bool> blamed(pids.size(), false);
+  for (int i = 0; i < count; i++) {
+    switch (progress[i]) {
+      case kPassed:
+        result.passed++;
+        break;
+      case kFailed:
+        result.failed++;
+        break;
+      case kRunning:
+        printf("[FAIL] %s (seed %llu)\n    worker %d ended during the test, %s\n", tests[i].name,
+               (unsigned long long)opts.seed, owner[i], exit_text(statuses[owner[i]]).c_str());
+        blamed[owner[i]] = true;
+        result.failed++;
+        break;
+      default:
+        if (stopped) break;
+        printf("[FAIL] %s: not started, every worker had ended\n", tests[i].name);
+        result.failed++;
+    }
+  }
+  for (size_t w = 0; w < pids.size(); w++) {
+    const bool clean = WIFEXITED(statuses[w]) && WEXITSTATUS(statuses[w]) == 0;
+    if (clean || blamed[w]) continue;
+    printf("[FAIL] worker %zu ended between tests, %s\n", w, exit_text(statuses[w]).c_str());
+    result.failed++;
+  }
+  if (int(pids.size()) < jobs) printf("parallel run: %zu of %d workers started\n", pids.size(), jobs);
+  fflush(stdout);
+  munmap(memory, bytes);
+  return result;
+}
+
 inline int run_tests(const char* suite, int argc, char** argv) {
   Options& opts = options();
   for (int i = 1; i < argc; i++) {
@@ -294,6 +537,13 @@ inline int run_tests(const char* suite, int argc, char** argv) {
       opts.fail_fast = true;
     } else if (a.rfind("+cycle_limit=", 0) == 0) {
       opts.cycle_limit = strtoull(a.c_str() + 13, nullptr, 0);
+    } else if (a.rfind("+jobs=", 0) == 0) {
+      opts.jobs = unsigned(strtoul(a.c_str() + 6, nullptr, 0));
+      if (opts.jobs == 0) opts.jobs = 1;
+    } else if (a.rfind("+first=", 0) == 0) {
+      opts.first.push_back(a.substr(7));
+    } else if (a.rfind("+after_all=", 0) == 0) {
+      opts.after_all.push_back(a.substr(11));
     } else if (a == "-v" || a == "--verbose") {
       opts.verbose = true;
     } else if (a.rfind("+verilator+rand+reset+", 0) == 0) {
@@ -332,31 +582,19 @@ inline int run_tests(const char* suite, int argc, char** argv) {
     }
   }
 
+  if (opts.jobs > 1) {
+    const ParallelResult result = run_parallel(selected);
+    passed += result.passed;
+    failed += result.failed;
+    selected = result.after_all;
+    if (opts.fail_fast && result.failed) selected.clear();
+  }
+
   for (auto& t : selected) {
-    TestState& s = test_state();
-    s = TestState();
-    s.name = t.name;
-    s.verbose = opts.verbose;
-    uint64_t h = 1469598103934665603ULL;
-    for (const char* p = t.name; *p; p++) h = (h ^ uint8_t(*p)) * 1099511628211ULL;
-    s.seed = opts.seed * 0x9E3779B97F4A7C15ULL ^ h;
-    if (opts.verbose) fprintf(stderr, "[RUN ] %s seed %llu\n", t.name, (unsigned long long)opts.seed);
-    try {
-      t.fn();
-    } catch (TestAbort&) {
-    } catch (std::exception& e) {
-      fail("exception: %s", e.what());
-    }
-    if (s.checks == 0 && s.failures.empty()) fail("test made no checks");
-    if (s.failures.empty()) {
-      printf("[PASS] %s (%u checks, %llu cycles)\n", t.name, s.checks, (unsigned long long)s.cycles);
+    if (run_test(t))
       passed++;
-    } else {
-      printf("[FAIL] %s (seed %llu)\n", t.name, (unsigned long long)opts.seed);
-      for (auto& f : s.failures) printf("    %s\n", f.c_str());
+    else
       failed++;
-    }
-    fflush(stdout);
     if (opts.fail_fast && failed) break;
   }
 

@@ -81,10 +81,7 @@ inline std::vector<int8_t> awgn(const std::vector<uint8_t>& codeword, double ebn
 }
 
 // cover points of the test plan; every one must be hit by a run of the whole data suite
-inline std::map<std::string, unsigned>& cover_counts() {
-  static std::map<std::string, unsigned> counts;
-  return counts;
-}
+inline std::map<std::string, unsigned>& cover_counts() { return tallies(); }
 
 inline void cover(const std::string& point) { ++cover_counts()[point]; }
 
