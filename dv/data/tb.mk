@@ -31,24 +31,40 @@ $(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 
 # the encoder outputs of the block are checked with galois as well, so the python path is passed on
 .PHONY: test-data perf
-# The default build runs every test, then the layout build its list tests, with one closing line over both.
+# The default build runs every test and the layout build its list tests, with one closing line over both.
 # Mutant runs (FAIL_FAST) and runs of chosen cases (CASES, with CASE_ARGS such as +cycle_limit=N)
 # leave the layout build out, because its second compile doubles their time.
 DATA_DEFAULT_ONLY := $(FAIL_FAST)$(CASES)
+DATA_MODELS := $(DATA_BUILD)/vl/Vpcp_top $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
 DATA_LOGS := $(DATA_BUILD)/default.log $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/run.log)
 
+# Each model spreads its cases over worker processes, and cover_points runs after them, because it
+# counts the cover points of every case. Mutant runs keep to one process, as many of them run at once.
+# The longest cases of both builds start first.
+DATA_JOBS ?= $(if $(FAIL_FAST),1,$(JOBS))
+DATA_PNR_JOBS ?= $(DATA_JOBS)
+DATA_FIRST := review_dr23_abort_sweep random_traffic_2 profile_cache random_traffic_1 random_traffic_3 \
+  adaptive_abort_sweep stage_errors list_codes list_right_child_forks list_out_codeword list_abort_sweep
+data_run = PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(1) $(1)/vl/Vpcp_top +seed=$(DATA_SEED) +jobs=$(2) \
+  $(DATA_FIRST:%=+first=%) +after_all=cover_points
+
+# The two models build side by side, whether or not make runs with -j, and then run side by side.
 # A full run leaves its coverage data in cov/ beside each model, which make coverage takes.
-test-data: $(DATA_BUILD)/vl/Vpcp_top $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
-	@status=0; \
+test-data:
+	@status=0; pids=; \
+	for model in $(DATA_MODELS); do $(MAKE) --no-print-directory $$model & pids="$$pids $$!"; done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	[ $$status -eq 0 ] || exit 1; \
 	rm -rf $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov; \
 	$(if $(DATA_DEFAULT_ONLY),,mkdir -p $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov;) \
-	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_BUILD) $(DATA_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
-	  $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) $(if $(DATA_DEFAULT_ONLY),,+coverage_dir=$(DATA_BUILD)/cov) \
-	  > $(DATA_BUILD)/default.log 2>&1 || status=1; \
+	$(call data_run,$(DATA_BUILD),$(DATA_JOBS)) $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) \
+	  $(if $(DATA_DEFAULT_ONLY),,+coverage_dir=$(DATA_BUILD)/cov) > $(DATA_BUILD)/default.log 2>&1 & pids=$$!; \
+	$(if $(DATA_DEFAULT_ONLY),, \
+	$(call data_run,$(DATA_PNR_BUILD),$(DATA_PNR_JOBS)) $(DATA_PNR_TESTS) +coverage_dir=$(DATA_PNR_BUILD)/cov \
+	  > $(DATA_PNR_BUILD)/run.log 2>&1 & pids="$$pids $$!";) \
+	for pid in $$pids; do wait $$pid || status=1; done; \
 	echo "build default"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_BUILD)/default.log || true; \
 	$(if $(DATA_DEFAULT_ONLY),, \
-	PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(DATA_PNR_BUILD) $(DATA_PNR_BUILD)/vl/Vpcp_top +seed=$(DATA_SEED) \
-	  $(DATA_PNR_TESTS) +coverage_dir=$(DATA_PNR_BUILD)/cov > $(DATA_PNR_BUILD)/run.log 2>&1 || status=1; \
 	echo "build pnr"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_PNR_BUILD)/run.log || true;) \
 	awk '/^data: [0-9]+ passed, [0-9]+ failed$$/ { p += $$2; f += $$4; n++ } \
 	  END { if (n != $(words $(DATA_LOGS))) f += 1; printf "data: %d passed, %d failed\n", p, f; exit f > 0 }' \
