@@ -51,8 +51,8 @@ $(BUILDS:%=coverage-top/%): coverage-top/%: $(TOP_BUILD)/%/Vpcp_top
 	    $(if $(filter default,$*),,$(TOP_REDUCED_TESTS))); \
 	fi
 
-# make test-data runs the same tests and leaves its data in cov/ beside each model, so a run of it
-# that is newer than the model is taken as it is
+# make test-data runs the same tests and leaves its data in cov/ beside each model, one file a test
+# whichever worker ran it, so a run of it that is newer than the model is taken as it is
 cov_take = [ -d $(1)/cov ] && [ $(1)/cov -nt $(1)/vl/Vpcp_top ] && [ $(2) -nt $(1)/vl/Vpcp_top ] && \
   grep -qE '^data: [0-9]+ passed, [0-9]+ failed$$' $(2) && mkdir -p $(COV_BUILD)/$(3) && \
   cp $(2) $(COV_BUILD)/$(3)/run.log && find $(1)/cov -name '*.dat' -exec ln -f {} $(COV_BUILD)/$(3)/ \;
@@ -60,12 +60,12 @@ cov_take = [ -d $(1)/cov ] && [ $(1)/cov -nt $(1)/vl/Vpcp_top ] && [ $(2) -nt $(
 coverage-data/default: $(DATA_BUILD)/vl/Vpcp_top
 	@{ $(call cov_take,$(DATA_BUILD),$(DATA_BUILD)/default.log,data/default); } || \
 	{ $(call cov_run,data/default,.,env PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(COV_BUILD)/data/default \
-	  $< +seed=$(DATA_SEED) +coverage_dir=$(COV_BUILD)/data/default); }
+	  $< +seed=$(DATA_SEED) +jobs=$(DATA_JOBS) +after_all=cover_points +coverage_dir=$(COV_BUILD)/data/default); }
 
 coverage-data/pnr: $(DATA_PNR_BUILD)/vl/Vpcp_top
 	@{ $(call cov_take,$(DATA_PNR_BUILD),$(DATA_PNR_BUILD)/run.log,data/pnr); } || \
 	{ $(call cov_run,data/pnr,.,env PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(COV_BUILD)/data/pnr \
-	  $< +seed=$(DATA_SEED) +coverage_dir=$(COV_BUILD)/data/pnr $(DATA_PNR_TESTS)); }
+	  $< +seed=$(DATA_SEED) +jobs=$(DATA_PNR_JOBS) +coverage_dir=$(COV_BUILD)/data/pnr $(DATA_PNR_TESTS)); }
 
 # the reduced builds elaborate code of their own, which their data tests reach
 $(DATA_REDUCED:%=coverage-data/%): coverage-data/%: $(TOP_BUILD)/%/Vpcp_top
