@@ -33,8 +33,12 @@ FORMAL_TASKS_list := prove_sort prove_paths cover
 # the write side closes only as a bounded proof
 FORMAL_TASKS_dma_wr := bmc cover
 
-FORMAL_RESULTS     := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
-                        $(FORMAL_BUILD)/$(proof).$(task).result))
+# the longest tasks start first, so that under -j the short ones fill in beside them
+FORMAL_LONGEST     := dma_wr.cover list.prove_sort dma_wr.bmc
+FORMAL_TASKS       := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
+                        $(proof).$(task)))
+FORMAL_RESULTS     := $(patsubst %,$(FORMAL_BUILD)/%.result,$(foreach task,$(FORMAL_LONGEST),$(filter $(task),$(FORMAL_TASKS))) \
+                        $(filter-out $(FORMAL_LONGEST),$(FORMAL_TASKS)))
 FORMAL_SIM_RESULTS := $(FORMAL_PROOFS:%=$(FORMAL_BUILD)/sim/%.result)
 
 # closing line over the result files of one target; a missing result counts as failed
