@@ -9,11 +9,15 @@ VERILATOR_JOBS ?= 0
 DATA_CPP    := $(wildcard dv/data/*.cpp) dv/model/pcp_model.cpp
 DATA_DEPS   := $(DATA_CPP) $(wildcard dv/data/*.h dv/common/*.h dv/top/top_env.h) dv/model/pcp_model.h \
   sw/pcp_regs.h $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
-data_cflags = -std=c++17 -O1 $(1) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
+data_cflags = -std=c++17 $(1) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
   -I$(CURDIR)/dv/model -I$(CURDIR)/sw
 data_flags  = --cc --exe --build -j $(VERILATOR_JOBS) --assert -O3 $(DATA_COVERAGE) -Wno-fatal -Wno-lint -Wno-style \
-  --top-module pcp_top $(1) -f rtl/pcp.f -CFLAGS "$(call data_cflags,$(1))" $(DATA_CPP)
+  --top-module pcp_top $(1) -f rtl/pcp.f -CFLAGS "$(call data_cflags,$(1))" $(DATA_OPT) $(DATA_CPP)
 DATA_FLAGS  = $(call data_flags,$(DATA_DEFINES))
+
+# The model's construction code is compiled without optimization, because at -O1 one of its files
+# took 316 s of CPU time to compile and at -O0 14 s, with the same test results and coverage data.
+DATA_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # the layout configuration runs the list tests that fit its L·N of 4,096
 DATA_PNR_BUILD := $(DATA_BUILD)/pnr
