@@ -252,8 +252,8 @@ mismatches with the cycle, the value seen and the value expected.
 Accuracy
 --------
 
-``make accuracy`` runs outside make test (about 50 minutes, of which the
-L = 4 codes take 45). For each code it draws 10,000 frames per Eb/N0 point
+``make accuracy`` runs outside make test (about 11 minutes on an 8-core
+machine). For each code it draws 10,000 frames per Eb/N0 point
 (steps of 0.25 dB), decodes them with the fixed-point model and with a
 floating-point min-sum decoder in NumPy on the same received values, and
 interpolates the Eb/N0 at FER 10⁻² on a logarithmic scale. The requirement
