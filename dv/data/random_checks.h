@@ -13,6 +13,12 @@ constexpr unsigned kDescRead = 0, kDecMaskRead = 1, kLlrRead = 2, kCombRead = 3,
                    kListRead = 7;
 constexpr unsigned kRecordWrite = 0, kCombWrite = 1, kResultWrite = 2, kEncodeWrite = 3;
 
+// An abort written this many cycles before a read fault's error response reached the port is
+// taken first. One written more than kStatusSlack cycles after every read burst issued up to the
+// error has ended finds the job's status already set.
+constexpr uint64_t kAbortReach = 4;
+constexpr uint64_t kStatusSlack = 256;
+
 using Pair = std::pair<uint8_t, uint8_t>;
 
 // the traffic's state, and the checks of its records, buffers and bursts
@@ -37,6 +43,12 @@ class TrafficChecks : public Stimulus {
   // cycle at which the last beat of each read burst in the log was taken, zero while it is outstanding
   std::vector<uint64_t> read_done;
   std::array<size_t, 16> read_next{};
+
+  // read beats answered with an error, as the cycle and the log entry of their burst
+  std::vector<std::pair<uint64_t, size_t>> error_beats;
+
+  // tags of jobs whose combining list breaks on the write-back's walk
+  std::vector<uint32_t> list_breaks;
 
   // expectation from the model, keeping the ring fields that put() set
   void set_expect(Job& job, Expect& e, const DecodeJob& model) {
@@ -95,8 +107,79 @@ class TrafficChecks : public Stimulus {
         job.pairs = attempt_prefixes(job, ran);
         e.record.flags = PCP_CPL_FLAG_COMB_UNDEFINED;
         break;
+      case Fault::comb_writeback_list:
+        job.pairs = attempt_prefixes(job, ran);
+        e.record.status = job.list_break == ListBreak::response ? ST_DMA_ERROR : ST_SG_ERROR;
+        e.record.flags = PCP_CPL_FLAG_COMB_UNDEFINED;
+        break;
       default:
         job.pairs = {{0, 0}};
+    }
+  }
+
+  void expect_aborted(Job& job, Expect& e) {
+    job.abort_strict = true;
+    job.abort_either = false;
+    e.record = Completion();
+    e.record.tag = job.tag;
+    e.record.type = job.decode ? 0 : 1;
+    e.record.ring_index = job.index;
+    e.record.status = ST_ABORTED;
+    e.check_output = false;
+    e.status_either_ok_or_aborted = false;
+  }
+
+  // the cycle of the first error response on the job's injected fault, if any has come
+  uint64_t error_cycle(const Job& job) {
+    const auto& log = env.mem.log();
+    uint64_t cycle = UINT64_MAX;
+    for (auto& beat : error_beats) {
+      if (beat.second < job.put_log || beat.second >= log.size()) continue;
+      const AxiAccess& a = log[beat.second];
+      const uint64_t lo = a.addr & ~uint64_t(15);
+      if (!a.write && lo < job.fault_hi && job.fault_lo < lo + 16ull * a.beats) cycle = std::min(cycle, beat.first);
+    }
+    return cycle;
+  }
+
+  // The last beat of every job read burst issued up to the error, UINT64_MAX while one is open.
+  // Every client counts, because the front end takes LLR and combining beats in pairs, so a failed
+  // read can wait in the DMA for the other client's beats.
+  uint64_t drained_cycle(const Job& job, uint64_t error_at) {
+    const auto& log = env.mem.log();
+    read_done.resize(log.size(), 0);
+    if (error_at == UINT64_MAX) return UINT64_MAX;
+    uint64_t drained = 0;
+    for (size_t i = job.put_log; i < log.size() && log[i].cycle <= error_at; ++i) {
+      if (log[i].write || log[i].id == kDescRead) continue;
+      if (read_done[i] == 0) return UINT64_MAX;
+      drained = std::max(drained, read_done[i]);
+    }
+    return drained;
+  }
+
+  // An abort that reached the block before the error response ends a fetched job ABORTED. One
+  // written once the failed transfer has drained finds the job's status set, and the job keeps it.
+  // Between the two the order inside the block cannot be seen, so either outcome is accepted.
+  void settle_fault_abort(Job& job, Expect& e) {
+    const uint64_t error_at = error_cycle(job);
+    const uint64_t drained = drained_cycle(job, error_at);
+    bool aborted = false, either = false;
+    for (const FaultAbort& abort : job.fault_aborts) {
+      if (error_at == UINT64_MAX || abort.edge + kAbortReach < error_at)
+        (abort.fetched ? aborted : either) = true;
+      else if (drained == UINT64_MAX || abort.edge <= drained + kStatusSlack)
+        either = true;
+    }
+    note("tag %08x: %zu aborts of a job with a %s fault, error response at %lld, drained at %lld: %s", job.tag,
+         job.fault_aborts.size(), fault_name(job.fault), error_at == UINT64_MAX ? -1ll : (long long)error_at,
+         drained == UINT64_MAX ? -1ll : (long long)drained,
+         aborted ? "ABORTED" : either ? "ABORTED or its own status" : "its own status");
+    if (aborted) {
+      expect_aborted(job, e);
+    } else if (either) {
+      job.abort_either = true;
+      e.status_either_ok_or_aborted = true;
     }
   }
 
@@ -112,7 +195,8 @@ class TrafficChecks : public Stimulus {
                                          build_accepted());
       set_expect(job, *e, model);
     }
-    if (job.fault != Fault::none) expect_fault(job, *e);
+    if (read_fault(job.fault) && !job.fault_aborts.empty()) settle_fault_abort(job, *e);
+    if (job.fault != Fault::none && !job.abort_strict) expect_fault(job, *e);
     job.expected_flags = e->record.flags;
     if (job.pairs.empty()) return;
     const Pair seen{c.list_used, c.attempts};
@@ -181,6 +265,36 @@ class TrafficChecks : public Stimulus {
     check(guards, "combining buffer after tag %08x: bytes next to it were written", tag);
   }
 
+  // A failed write-back leaves the buffer undefined, but it writes nothing other than the sums, so
+  // each byte holds its old value or its sum, and the bytes beside the pieces are untouched.
+  void check_partial(const CombBuffer& buffer, const Job& job, uint32_t tag) {
+    const std::vector<uint8_t> seen = bytes_of(buffer.pieces);
+    if (job.comb_after.size() != seen.size()) return;
+    bool old_bytes = false, new_bytes = false;
+    for (size_t i = 0; i < seen.size(); ++i) {
+      const uint8_t sum = uint8_t(job.comb_after[i]);
+      if (!check(seen[i] == buffer.expected[i] || seen[i] == sum,
+                 "combining buffer after the failed write-back of tag %08x: byte %zu is %d, neither its old value %d"
+                 " nor its sum %d", tag, i, int(int8_t(seen[i])), int(int8_t(buffer.expected[i])), int(int8_t(sum))))
+        return;
+      old_bytes = old_bytes || (seen[i] != sum);
+      new_bytes = new_bytes || (seen[i] != buffer.expected[i]);
+    }
+    if (old_bytes && new_bytes) ++counts.partial_writebacks;
+    bool guards = true;
+    for (auto& piece : buffer.pieces)
+      for (unsigned i = 0; i < 16; ++i)
+        guards = guards && env.mem.rd8(piece.first - 16 + i) == kGuard &&
+                 env.mem.rd8(piece.first + piece.second + i) == kGuard;
+    check(guards, "combining buffer after the failed write-back of tag %08x: bytes next to it were written", tag);
+  }
+
+  // the list entry that the write-back's walk was made to fail is put back once the job is over
+  void mend_list(Job& job) {
+    env.mem.write(job.break_entry, job.break_saved.data(), job.break_saved.size());
+    list_breaks.erase(std::remove(list_breaks.begin(), list_breaks.end(), job.tag), list_breaks.end());
+  }
+
   // the record's combining flags decide what the buffer holds from now on
   void settle_comb(Job& job, const Completion& c) {
     CombBuffer& buffer = buffers[job.comb];
@@ -199,6 +313,7 @@ class TrafficChecks : public Stimulus {
       for (size_t i = 0; i < job.comb_after.size(); ++i) buffer.expected[i] = uint8_t(job.comb_after[i]);
       ++counts.comb_written;
     } else if (undefined) {
+      if (job.fault == Fault::comb_write || job.fault == Fault::comb_writeback_list) check_partial(buffer, job, c.tag);
       buffer.defined = false;
       ++counts.comb_undefined;
     } else {
@@ -261,6 +376,15 @@ class TrafficChecks : public Stimulus {
       }
       job.done = true;
       if (job.fault_handle >= 0) env.mem.remove_error(job.fault_handle);
+      if (job.fault == Fault::comb_writeback_list) {
+        if (c.status != ST_ABORTED)
+          check(job.break_applied, "decode tag %08x: the write-back did not read the combining list entry at %llx",
+                c.tag, (unsigned long long)job.break_entry);
+        if (job.break_applied && (c.flags & PCP_CPL_FLAG_COMB_UNDEFINED)) ++counts.list_breaks_seen;
+        mend_list(job);
+      }
+      if (job.fault != Fault::none && !job.fault_aborts.empty())
+        ++(job.abort_strict ? counts.faulted_aborted : job.abort_either ? counts.faulted_either : counts.faulted_kept);
       if (job.decode) --profiles[job.key].users;
       if (job.comb >= 0) settle_comb(job, c);
       tally(job, c);
@@ -292,7 +416,9 @@ class TrafficChecks : public Stimulus {
               c.select_cycles);
 
       // no output write without OK, but a failed write of the output itself or of the sums beside it
-      if (job.fault == Fault::output || job.fault == Fault::output_list || job.fault == Fault::comb_write) continue;
+      if (c.status != ST_ABORTED && (job.fault == Fault::output || job.fault == Fault::output_list ||
+                                     job.fault == Fault::comb_write || job.fault == Fault::comb_writeback_list))
+        continue;
       const auto& log = env.mem.log();
       for (size_t i = job.put_log; i < log.size(); ++i) {
         const AxiAccess& a = log[i];

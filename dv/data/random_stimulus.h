@@ -17,13 +17,40 @@ inline bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
 enum class Mode { single, list, adaptive };
 
 // buffers that an injected error response can hit
-enum class Fault { none, mask, input, input_list, output, output_list, comb_read, comb_list, comb_write, kinds };
+enum class Fault {
+  none,
+  mask,
+  input,
+  input_list,
+  output,
+  output_list,
+  comb_read,
+  comb_list,
+  comb_write,
+  comb_writeback_list,
+  kinds
+};
 
 inline const char* fault_name(Fault fault) {
-  static const char* names[] = {"none",   "mask",        "input",     "input list", "output",
-                                "output list", "comb read", "comb list", "comb write"};
+  static const char* names[] = {"none",        "mask",      "input",     "input list", "output",
+                                "output list", "comb read", "comb list", "comb write", "comb write-back list"};
   return names[int(fault)];
 }
+
+// faults that end a job before its write-back can begin
+inline bool read_fault(Fault fault) {
+  return fault == Fault::mask || fault == Fault::input || fault == Fault::input_list || fault == Fault::comb_read ||
+         fault == Fault::comb_list;
+}
+
+// how the write-back's walk of a combining list is made to fail
+enum class ListBreak { response, zero_length, early_last };
+
+// an abort written at a job with a read fault, resolved when the job's record is read
+struct FaultAbort {
+  uint64_t edge;
+  bool fetched;
+};
 
 struct Variant {
   uint64_t seed;
@@ -66,7 +93,17 @@ struct Job {
   // injected error
   Fault fault = Fault::none;
   int fault_handle = -1;
+  uint64_t fault_lo = 0, fault_hi = 0;
   std::vector<std::pair<uint8_t, uint8_t>> pairs;
+  std::vector<FaultAbort> fault_aborts;
+
+  // the write-back's walk of the combining list fails on one entry, found by its second read
+  ListBreak list_break = ListBreak::response;
+  unsigned break_resp = 2;
+  uint64_t break_entry = 0;
+  unsigned break_reads = 0;
+  bool break_applied = false;
+  std::vector<uint8_t> break_saved;
 
   // sent frame
   bool noiseless = false;
@@ -106,6 +143,8 @@ struct CombBuffer {
 struct Counts {
   unsigned decode = 0, encode = 0, invalid = 0, unsupported = 0, k_differs = 0;
   unsigned aborts = 0, abort_strict = 0, abort_either = 0, abort_late = 0, abort_failed = 0, abort_no_effect = 0;
+  unsigned faulted_aborts = 0, faulted_kept = 0, faulted_aborted = 0, faulted_either = 0, halted_aborts = 0;
+  unsigned list_breaks = 0, list_breaks_seen = 0, partial_writebacks = 0;
   unsigned aborted_seen = 0, either_aborted = 0, either_own = 0, flushes = 0, mask_changes = 0, lags = 0,
            cpl_full = 0;
   unsigned list[4] = {0, 0, 0, 0}, list_ok[4] = {0, 0, 0, 0}, adaptive = 0, adaptive_ok = 0, retries = 0;

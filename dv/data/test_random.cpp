@@ -42,6 +42,15 @@ class Traffic : public TrafficChecks {
         last_b0 = now;
         any_b0 = true;
       }
+      if (top->m_axi_arvalid_o && top->m_axi_arready_i && top->m_axi_arid_o == kListRead && !list_breaks.empty())
+        watch_list_read(top->m_axi_araddr_o, top->m_axi_arlen_o + 1u);
+      if (top->m_axi_rvalid_i && top->m_axi_rready_o && top->m_axi_rresp_i != RESP_OKAY) {
+        const auto& log = env.mem.log();
+        const unsigned id = top->m_axi_rid_i & 15;
+        size_t& next = read_next[id];
+        while (next < log.size() && (log[next].write || log[next].id != id)) ++next;
+        error_beats.push_back({now, next});
+      }
       if (top->m_axi_rvalid_i && top->m_axi_rready_o && top->m_axi_rlast_i) {
         const auto& log = env.mem.log();
         const unsigned id = top->m_axi_rid_i & 15;
@@ -64,6 +73,32 @@ class Traffic : public TrafficChecks {
         irq_failed = true;
       }
     });
+  }
+
+  // The second read of the chosen entry is the write-back's, because the load reads each entry
+  // once and no other job uses the buffer meanwhile. The entry is broken as that read is accepted,
+  // so the memory answers it with the error or the changed bytes.
+  void watch_list_read(uint64_t address, unsigned beats) {
+    const uint64_t lo = address & ~uint64_t(15);
+    for (uint32_t tag : list_breaks) {
+      auto found = jobs.find(tag);
+      if (found == jobs.end()) continue;
+      Job& job = found->second;
+      if (job.break_applied || job.break_entry >= lo + 16ull * beats || job.break_entry + kSgBytes <= lo) continue;
+      if (++job.break_reads < 2) continue;
+      job.break_applied = true;
+      switch (job.list_break) {
+        case ListBreak::response:
+          job.fault_handle = env.mem.add_error(job.break_entry, kSgBytes, job.break_resp, true, false);
+          break;
+        case ListBreak::zero_length:
+          env.mem.wr32(job.break_entry + 8, 0);
+          break;
+        default:
+          env.mem.wr32(job.break_entry + 12, env.mem.rd32(job.break_entry + 12) | 1u);
+      }
+      ++counts.list_breaks;
+    }
   }
 
   // the irq_o check pauses while the clear is on the port, because it acts before the write returns
@@ -164,6 +199,8 @@ class Traffic : public TrafficChecks {
     const uint64_t length = 1 + rng() % std::min<uint64_t>(48, piece.first + piece.second - at);
     const unsigned resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
     job.fault = fault;
+    job.fault_lo = at;
+    job.fault_hi = at + length;
     job.fault_handle = env.mem.add_error(at, length, resp, on_read, on_write);
     ++counts.faults[int(fault)];
     note("fault %s on tag %08x at %llx, %llu bytes, resp %u", fault_name(fault), job.tag, (unsigned long long)at,
@@ -238,12 +275,36 @@ class Traffic : public TrafficChecks {
       case Fault::comb_list:
         inject(job, fault, buffer->lists, true, false);
         break;
+      case Fault::comb_writeback_list:
+        break_list(job, *buffer);
+        break;
       default:
         inject(job, fault, buffer->pieces, false, true);
     }
     ++counts.decode;
     counts.k_differs += job.k_differs ? 1 : 0;
     submit(true, d, e, job);
+  }
+
+  // one entry of the combining list fails on the write-back's walk: an error response, a zero
+  // length, or the last flag set early so that the list ends before the buffer
+  void break_list(Job& job, const CombBuffer& buffer) {
+    const unsigned entries = unsigned(buffer.pieces.size());
+    const unsigned entry = pick(0, entries - 1);
+    const unsigned roll = pick(0, 3);
+    job.list_break = roll < 2 ? ListBreak::response
+                     : roll == 2 || entry + 1 == entries ? ListBreak::zero_length : ListBreak::early_last;
+    job.break_resp = chance(50) ? RESP_SLVERR : RESP_DECERR;
+    job.break_entry = buffer.lists.front().first + uint64_t(entry) * kSgBytes;
+    job.break_saved = env.mem.bytes(job.break_entry, kSgBytes);
+    job.fault = Fault::comb_writeback_list;
+    job.fault_lo = job.break_entry;
+    job.fault_hi = job.break_entry + kSgBytes;
+    list_breaks.push_back(job.tag);
+    ++counts.faults[int(Fault::comb_writeback_list)];
+    static const char* kinds[] = {"error response", "zero length", "early last flag"};
+    note("fault comb write-back list on tag %08x: entry %u of %u at %llx, %s", job.tag, entry, entries,
+         (unsigned long long)job.break_entry, kinds[int(job.list_break)]);
   }
 
   void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1) {
@@ -288,8 +349,8 @@ class Traffic : public TrafficChecks {
   }
 
   // software starts a buffer afresh: a new code and payload, or the same code with new contents
-  void init_buffer(CombBuffer& buffer, unsigned index) {
-    if (!buffer.coded || chance(50)) {
+  void init_buffer(CombBuffer& buffer, unsigned index, bool with_list = false) {
+    if (!buffer.coded || with_list || chance(50)) {
       buffer.n = chance(85) ? pick_list_n(8) : pick_n();
       Code code = make_code(buffer.n);
       const std::pair<uint16_t, uint8_t> key{uint16_t(kCombProfile + index), uint8_t(buffer.n)};
@@ -314,7 +375,7 @@ class Traffic : public TrafficChecks {
       buffer.payload = random_bits(weight - d.crc_len, rng);
       buffer.codeword = encode_codeword(attach_crc(buffer.payload, d.crc_len, d.crc_poly, d.crc_init), code.frozen);
       buffer.profile = key.first;
-      buffer.sg = chance(40);
+      buffer.sg = with_list || chance(40);
       buffer.pieces.clear();
       buffer.lists.clear();
       buffer.expected.assign(size_t(1) << buffer.n, 0);
@@ -353,15 +414,19 @@ class Traffic : public TrafficChecks {
   // buffer has no job in flight, and no job follows it until its record is in
   void comb_job_random(Fault fault = Fault::none) {
     unsigned index = pick(0, kCombBuffers - 1);
-    for (unsigned other = 0; other < kCombBuffers && fault == Fault::comb_list; ++other)
-      if (buffers[other].sg && buffers[other].in_flight == 0) index = other;
+    const bool list_fault = fault == Fault::comb_list || fault == Fault::comb_writeback_list;
+    for (unsigned other = 0; other < kCombBuffers && list_fault; ++other)
+      if (buffers[other].in_flight == 0 &&
+          (buffers[other].sg || (fault == Fault::comb_writeback_list && buffers[index].in_flight > 0)))
+        index = other;
     CombBuffer& buffer = buffers[index];
     const bool fresh = !buffer.coded || !buffer.defined || chance(12);
     if (buffer.faulted || buffer.in_flight >= 3 || ((fault != Fault::none || fresh) && buffer.in_flight > 0)) {
       decode_job_random();
       return;
     }
-    if (fresh) init_buffer(buffer, index);
+    if (fresh || (fault == Fault::comb_writeback_list && !buffer.sg))
+      init_buffer(buffer, index, fault == Fault::comb_writeback_list);
     if (fault == Fault::comb_list && !buffer.sg) fault = Fault::comb_read;
 
     Mode mode = buffer.n <= 12 ? pick_mode() : Mode::single;
@@ -451,9 +516,10 @@ class Traffic : public TrafficChecks {
   void fault_job_random() {
     const unsigned roll = pick(0, 99);
     if (roll < 35 && build_accepted().combine_en) {
-      static const Fault kinds[] = {Fault::input,     Fault::output,    Fault::comb_read,
-                                    Fault::comb_list, Fault::comb_write, Fault::comb_write};
-      comb_job_random(kinds[pick(0, 5)]);
+      static const Fault kinds[] = {Fault::input,      Fault::output,     Fault::comb_read,
+                                    Fault::comb_list,  Fault::comb_write, Fault::comb_write,
+                                    Fault::comb_writeback_list, Fault::comb_writeback_list};
+      comb_job_random(kinds[pick(0, 7)]);
     } else if (roll < 70) {
       static const Fault kinds[] = {Fault::mask, Fault::input, Fault::input_list, Fault::output, Fault::output_list};
       decode_job_random(false, kinds[pick(0, 4)]);
@@ -552,6 +618,71 @@ class Traffic : public TrafficChecks {
     submit(decode, d, e, job);
   }
 
+  // An abort aimed at the job just queued when it has failed or will fail: a read fault shortly
+  // before or after its error response or well after it, a write fault or a descriptor that fails
+  // validation at a random time after the fetch.
+  void abort_failed() {
+    const uint32_t tag = order.back();
+    const Job& job = jobs[tag];
+    if (job.fault == Fault::none && !job.fields_bad) return;
+    const bool decode = job.decode;
+    const uint16_t index = job.index;
+    Ring& ring = decode ? env.dec : env.enc;
+    ring_both();
+    const uint64_t end = env.tb.cycle() + 400000;
+    const unsigned roll = pick(0, 99);
+    if (read_fault(job.fault) && roll < 70) {
+      // right after the failed transfer has drained, or well after it with the record held back by
+      // a clear CPL_EN, so that the abort still finds the job in flight
+      const bool hold = roll < 45;
+      if (hold) env.wr(PCP_CTRL, ctrl & ~uint32_t(PCP_CTRL_CPL_EN));
+      const uint64_t wait_end = env.tb.cycle() + (hold ? 40000 : 400000);
+      while (env.tb.cycle() < wait_end && !job.done && drained_cycle(job, error_cycle(job)) == UINT64_MAX)
+        service(pick(1, 24));
+      service(hold ? pick(unsigned(kStatusSlack) + 8, 2000) : pick(1, 40));
+      abort_index(decode, index);
+      if (hold) {
+        service(pick(1, 300));
+        env.wr(PCP_CTRL, ctrl);
+      }
+      return;
+    }
+    if (read_fault(job.fault) && roll < 85) {
+      while (env.tb.cycle() < end && !job.done && error_cycle(job) == UINT64_MAX) service(pick(1, 24));
+      service(chance(50) ? pick(1, 40) : pick(1, 3 * unsigned(kStatusSlack)));
+    } else {
+      while (env.tb.cycle() < end && !job.done && int16_t(env.rd_ring(ring, PCP_RING_CONS) - index) <= 0)
+        service(pick(1, 30));
+      service(pick(1, 600));
+    }
+    abort_index(decode, index);
+  }
+
+  // Every stream has a write-back list fault that reaches its record. A job aborted by the random
+  // aborts before its write-back never breaks its list, so a few more are tried.
+  void writeback_list_fault() {
+    const uint64_t end = env.tb.cycle() + 8000000;
+    auto idle = [this] {
+      for (const CombBuffer& buffer : buffers)
+        if (buffer.in_flight == 0) return true;
+      return false;
+    };
+    for (unsigned attempt = 0; attempt < 4 && counts.list_breaks_seen == 0; ++attempt) {
+      ring_both();
+      while (!idle()) {
+        if (env.tb.cycle() > end) fatal("no combining buffer became free for a write-back list fault");
+        service(32);
+      }
+      comb_job_random(Fault::comb_writeback_list);
+      const Job& job = jobs[order.back()];
+      ring_both();
+      while (!job.done) {
+        if (env.tb.cycle() > end) fatal("decode tag %08x with a write-back list fault did not complete", job.tag);
+        service(32);
+      }
+    }
+  }
+
   // abort soon after the fetch
   void abort_soon(bool decode, uint16_t index) {
     Ring& ring = decode ? env.dec : env.enc;
@@ -592,7 +723,14 @@ class Traffic : public TrafficChecks {
     quiet = false;
     env.mem.hold_reads(1u << (decode ? kLlrRead : kEncMaskRead));
     const Job& job = jobs[order.back()];
-    abort_soon(decode, job.index);
+    Ring& ring = decode ? env.dec : env.enc;
+    ring_both();
+    while (int16_t(env.rd_ring(ring, PCP_RING_CONS) - job.index) <= 0) {
+      if (env.tb.cycle() > end) fatal("%s tag %08x was not fetched", decode ? "decode" : "encode", job.tag);
+      service(pick(1, 30));
+    }
+    service(chance(30) ? pick(1, 400) : pick(1, 12));
+    abort_index(decode, job.index);
     check(job.abort_strict, "%s tag %08x: the abort with its reads held did not find it fetched and unread",
           decode ? "decode" : "encode", job.tag);
     service(pick(1, 200));
@@ -626,8 +764,8 @@ class Traffic : public TrafficChecks {
       if (jobs[tag].decode == decode && jobs[tag].index == index) target = &jobs[tag];
     if (target && (target->done || target->lost)) target = nullptr;
 
-    // a job with an injected error is left alone, so that its status is the error's
-    if (target && (target->fault != Fault::none || target->ring_fault)) return;
+    // a job whose descriptor read fails is aborted only while its ring is halted, in ring_fault
+    if (target && target->ring_fault) return;
 
     const uint16_t cons = uint16_t(env.rd_ring(ring, PCP_RING_CONS));
     env.wr(decode ? PCP_DEC_ABORT : PCP_ENC_ABORT, index);
@@ -645,6 +783,18 @@ class Traffic : public TrafficChecks {
     for (size_t i = target->put_log; i < log.size() && log[i].cycle <= edge && !maybe_fetched; ++i)
       maybe_fetched = !log[i].write && log[i].id == kDescRead && log[i].addr <= target->entry &&
                       target->entry < (log[i].addr & ~uint64_t(15)) + 16ull * log[i].beats;
+
+    // whether a read fault's error came first is known only once the job's record is read
+    if (target->fault != Fault::none && maybe_fetched) {
+      target->fault_aborts.push_back({edge, fetched});
+      ++counts.faulted_aborts;
+      if (read_fault(target->fault)) {
+        note("abort %s index %u tag %08x with a %s fault at cycle %llu: cons %u, fetched %d",
+             decode ? "decode" : "encode", index, target->tag, fault_name(target->fault), (unsigned long long)edge,
+             cons, int(fetched));
+        return;
+      }
+    }
     bool output_started = false;
     for (size_t i = target->put_log; i < log.size() && log[i].cycle <= edge; ++i) {
       const uint64_t lo = log[i].addr & ~uint64_t(15);
@@ -765,6 +915,15 @@ class Traffic : public TrafficChecks {
     PCP_CHECK_EQ(env.rd_ring(ring, PCP_RING_CONS), job.index, "CONS of a ring halted on a failed descriptor read");
     PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & cause, cause, "ring error cause of a halted ring");
     service(pick(50, 800));
+
+    // the failed entry is not in flight, so an abort naming it has no effect and the job later
+    // completes with its own status
+    if (chance(70)) {
+      env.wr(decode ? PCP_DEC_ABORT : PCP_ENC_ABORT, job.index);
+      ++counts.aborts;
+      ++counts.halted_aborts;
+      service(pick(1, 200));
+    }
     PCP_CHECK_EQ(env.rd_ring(ring, PCP_RING_CONS), job.index, "CONS while its ring stays halted");
     env.mem.remove_error(handle);
     env.wr(PCP_CTRL, ctrl & ~enable);
@@ -849,6 +1008,7 @@ class Traffic : public TrafficChecks {
       job.lost = true;
       ++counts.lost;
       if (job.fault_handle >= 0) env.mem.remove_error(job.fault_handle);
+      if (job.fault == Fault::comb_writeback_list) mend_list(job);
       if (job.decode) --profiles[job.key].users;
       if (job.comb < 0) continue;
       CombBuffer& buffer = buffers[job.comb];
@@ -973,6 +1133,7 @@ class Traffic : public TrafficChecks {
         note_rings();
       }
       if (n == variant.jobs * 3 / 5) ring_fault();
+      if (n == variant.jobs * 9 / 10 && build_accepted().combine_en) writeback_list_fault();
       if (n == variant.jobs * 7 / 10 || (n > 0 && chance(1))) record_fault();
       if (n == variant.jobs * 3 / 4) {
         reset_everything();
@@ -994,7 +1155,9 @@ class Traffic : public TrafficChecks {
         decode_job_random();
       else
         encode_job_random();
-      if (chance(6))
+      if ((roll >= 2 && roll < 9 && chance(30)) || (roll >= 9 && roll < 15 && chance(60)))
+        abort_failed();
+      else if (chance(6))
         abort_soon(jobs[order.back()].decode, jobs[order.back()].index);
       else if (chance(12))
         abort_random();
@@ -1051,9 +1214,12 @@ class Traffic : public TrafficChecks {
         check(counts.list_ok[log2] > 0, "no list decode at L = %u completed OK", 1u << log2);
       check(counts.adaptive_ok > 0 && counts.retries > 0, "no adaptive job completed OK after a retry");
     }
-    if (accepted.combine_en)
+    if (accepted.combine_en) {
       check(counts.comb_written > 0 && counts.comb_deferred > 0 && counts.comb_longest >= 3,
             "no combining buffer took three jobs in sequence with sums written");
+      check(counts.list_breaks_seen > 0, "no combining list failed on the write-back's walk");
+    }
+    check(counts.faulted_aborts > 0, "no abort was aimed at a job with an injected error");
     std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u at L=2/4/8, adaptive OK %u with %u"
                 " retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record, %u written, %u"
                 " undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u UNSUPPORTED, %u with K off"
@@ -1068,6 +1234,11 @@ class Traffic : public TrafficChecks {
       fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";
     std::printf("  errors injected:%s noiseless frames exact %u, codeword outputs re-encoded %u\n", fault_line.c_str(),
                 counts.noiseless_exact, counts.reencoded);
+    std::printf("  write-back list faults: %u lists broken on the write-back's walk, %u records COMB_UNDEFINED after one,"
+                " %u failed write-backs left old and new bytes; aborts of jobs with an injected error: %u aborts, jobs"
+                " kept their status %u, ABORTED %u, either %u; %u aborts of a halted ring's failed entry\n",
+                counts.list_breaks, counts.list_breaks_seen, counts.partial_writebacks, counts.faulted_aborts,
+                counts.faulted_kept, counts.faulted_aborted, counts.faulted_either, counts.halted_aborts);
     std::printf("  %u aborts (%u must abort, %u either: %u ABORTED and %u own status, %u after write-back began, %u of"
                 " failed jobs, %u no effect, %u ABORTED), %u stops, %u block resets, %u full resets, %u jobs lost to"
                 " resets, %u failed descriptor reads, %u failed record writes, %u flushes, %u mask changes, %u lags, completion ring full %u times, %llu cycles\n",
