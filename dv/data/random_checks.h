@@ -269,7 +269,9 @@ class TrafficChecks : public Stimulus {
   // each byte holds its old value or its sum, and the bytes beside the pieces are untouched.
   void check_partial(const CombBuffer& buffer, const Job& job, uint32_t tag) {
     const std::vector<uint8_t> seen = bytes_of(buffer.pieces);
-    if (job.comb_after.size() != seen.size()) return;
+    if (!check(job.comb_after.size() == seen.size(), "decode tag %08x: the model gives %zu sums for a buffer of %zu bytes",
+               tag, job.comb_after.size(), seen.size()))
+      return;
     bool old_bytes = false, new_bytes = false;
     for (size_t i = 0; i < seen.size(); ++i) {
       const uint8_t sum = uint8_t(job.comb_after[i]);
