@@ -680,8 +680,10 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
    * - failures
      - descriptors that fail validation, K off the mask, SLVERR or DECERR on a
        few bytes of one mask, input, result, combining buffer or scatter
-       list, a failed descriptor read, failed record writes, and aborts by
-       ring index at random cycles
+       list, a combining list entry that fails on the write-back's walk
+       (an error response, a zero length or an early last flag), a failed
+       descriptor read, failed record writes, aborts by ring index at random
+       cycles, and aborts aimed at jobs that have failed or will fail
    * - control
      - a completion consumer that lags until the ring is full, STOP until
        IDLE then resume, STOP until IDLE then a reset of the block alone,
@@ -730,7 +732,21 @@ result write reports the attempts the model gives, a failed result list or
 write of the sums any prefix of them, and any other failed read none.
 A combining job queued behind another job on its buffer accepts either
 outcome of any abort, because its bursts cannot be told from that job's by
-address. Jobs with an injected error are never aborted.
+address.
+
+Aborts are also aimed at jobs with an injected error. For a read error, an
+abort written more than 4 cycles before the error response reaches the port
+must end a fetched job ABORTED. One written more than 256 cycles after every
+read burst issued up to the error has ended must leave the job's own status,
+and either outcome is accepted in between. These two margins are the
+testbench's allowance for the block's internal latency, not figures of the
+specification. For the late aborts the record is held back with CPL_EN
+clear, so that the abort still finds the job in flight. An abort of a halted
+ring's failed entry must have no effect. The write-back list fault breaks one
+entry of a combining list on its second read, the write-back's, after the
+load has read every entry once. The record must report DMA_ERROR, or
+SG_ERROR for a zero length or an early last flag, with COMB_UNDEFINED, and
+every byte of the buffer must then hold its old value or its sum.
 
 ``make random-long`` runs the three tests on 16 further suite seeds
 (``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.
@@ -864,8 +880,8 @@ rules.
      - none
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
-17, 48 streams of 360 jobs, in 480 seconds with two processes, and all 48
-passed. The counts below are their sums.
+17, 48 streams of 360 jobs, in 26 minutes with two processes on a loaded
+machine, and all 48 passed. The counts below are their sums.
 
 .. list-table::
    :header-rows: 1
@@ -874,36 +890,46 @@ passed. The counts below are their sums.
    * - jobs and events
      - count
    * - decode jobs, combining jobs included
-     - 9,268
+     - 9,351
    * - decode jobs OK at L = 1, 2, 4 and 8
-     - 2,866, 785, 821, 863
+     - 2,875, 792, 825, 948
    * - adaptive jobs OK, and those retried
-     - 1,852, 1,153
+     - 1,861, 1,187
    * - OK decode jobs whose CRC failed
-     - 2,965
+     - 3,040
    * - encode jobs
-     - 9,297
+     - 9,228
    * - combining jobs, and those queued behind another on their buffer
-     - 2,711, 626
+     - 2,773, 577
    * - combining records with the sums written, undefined, untouched
-     - 2,150, 87, 357
+     - 2,112, 103, 444
    * - descriptors that failed validation
-     - 1,186
+     - 1,180
    * - error responses on a mask, input, input list, result, result list,
-       combining read, combining list and combining write
-     - 130, 179, 144, 172, 164, 42, 32, 90
+       combining read, combining list, combining write and the write-back's
+       list walk
+     - 134, 167, 139, 173, 125, 32, 30, 71, 116
+   * - write-back list walks broken, of which reported COMB_UNDEFINED
+     - 66, 66
+   * - failed write-backs that left old and new bytes
+     - 78
    * - noiseless frames decoded exactly, codeword outputs re-encoded
-     - 711, 1,508
-   * - aborts, of which must abort, either (ABORTED, own status, lost to a
-       reset), after write-back began, no effect
-     - 3,317, 1,330, 462 (259, 184, 19), 247, 1,187
+     - 778, 1,458
+   * - aborts, of which must abort, either, after write-back began, no effect
+     - 4,290, 1,436, 567, 252, 1,240
+   * - jobs under an either-outcome abort that ended ABORTED, with their own
+       status
+     - 319, 337
+   * - aborts aimed at jobs with an injected error (own status kept,
+       ABORTED, either), and at a halted ring's failed entry
+     - 571 (134, 248, 163), 174
    * - STOP until IDLE, resets of the block alone, of block and memory,
        jobs lost to them
-     - 271, 48, 48, 695
+     - 309, 48, 48, 570
    * - failed descriptor reads, failed record writes
-     - 209, 214
+     - 223, 219
    * - cycles
-     - 18.0 million
+     - 20.1 million
 
 The decode core's own testbench finds the decode cycles of every job that
 does not wait for the selector equal to the bound. The default build of
