@@ -1244,6 +1244,13 @@ on an unchanged copy and must pass there. The rows run side by side, one per
 core, and a compiler cache shares the unchanged parts of the builds between
 the copies.
 
+The top-level tests of the review findings DR-23 to DR-29 were each run
+against a planted fault that breaks the finding's fix (rows ``m067`` to
+``m073``), and all of these rows but ``m070`` are killed by their named review
+case. Row ``m070`` survives because the back-to-back STATUS reads of
+``review_dr26_stop_reread_idle`` miss the single cycle in which the fault sets
+IDLE while the re-read is owed.
+
 Not covered here
 ----------------
 
