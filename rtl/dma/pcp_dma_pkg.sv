@@ -67,6 +67,13 @@ package pcp_dma_pkg;
     burst_len_t len;
   } wr_addr_t;
 
+  // address phase waiting for the port
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    addr_t               addr;
+    burst_len_t          len;
+  } axi_addr_t;
+
   typedef logic [WR_SLOT_W-1:0] wr_slot_t;
 
   // write burst queued in a client with the transfer it belongs to

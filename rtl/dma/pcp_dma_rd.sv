@@ -44,6 +44,7 @@ module pcp_dma_rd
   localparam int unsigned REQUESTERS = RD_CLIENTS + 1;
   localparam int unsigned SG_SLOT = RD_CLIENTS;
   localparam int unsigned OWNER_DEPTH = 16;
+  localparam int unsigned AR_QUEUE_DEPTH = 2;
 
   logic      [RD_CLIENTS-1:0] burst_valid;
   burst_t    [RD_CLIENTS-1:0] burst;
@@ -62,17 +63,16 @@ module pcp_dma_rd
   logic [SG_OWNER_W-1:0]      sg_index;
   burst_t                     granted_burst;
   addr_t                      granted_fetch;
-  logic                       ar_free;
   logic                       ar_load;
+  logic                       ar_room;
+  axi_addr_t                  ar_in;
+  axi_addr_t                  ar_out;
+  logic [$clog2(AR_QUEUE_DEPTH+1)-1:0] ar_count;
   logic                       owner_ready;
   logic                       owner_valid;
   logic [SG_OWNER_W-1:0]      owner;
   logic [$clog2(OWNER_DEPTH+1)-1:0] owner_count;
 
-  logic                       arvalid_q;
-  logic [AXI_ID_W-1:0]        arid_q;
-  addr_t                      araddr_q;
-  burst_len_t                 arlen_q;
   logic [RD_CNT_W-1:0]        outstanding_q;
   logic [RD_CLIENTS-1:0][RD_CNT_W-1:0] client_count_q;
 
@@ -150,8 +150,8 @@ module pcp_dma_rd
     .index_o   (sg_index)
   );
 
-  assign ar_free = !arvalid_q || m_axi_arready_i;
-  assign ar_load = ar_free && (outstanding_q < RD_CNT_W'(RD_OUTSTANDING));
+  // the grant waits on the address queue's own count and never on the port's ready
+  assign ar_load = ar_room && (outstanding_q < RD_CNT_W'(RD_OUTSTANDING));
   assign ar_req  = {(fetch_valid != '0) && owner_ready, burst_valid} & {REQUESTERS{ar_load}};
 
   pcp_dma_rr #(
@@ -180,32 +180,34 @@ module pcp_dma_rd
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-      arid_q    <= '0;
-      araddr_q  <= '0;
-      arlen_q   <= '0;
-    end else if (ar_grant != '0) begin
-      arvalid_q <= 1'b1;
-      if (ar_grant[SG_SLOT]) begin
-        arid_q   <= SG_FETCH_ID;
-        araddr_q <= granted_fetch;
-        arlen_q  <= '0;
-      end else begin
-        arid_q   <= AXI_ID_W'(ar_index);
-        araddr_q <= granted_burst.addr;
-        arlen_q  <= granted_burst.shape.len;
-      end
-    end else if (m_axi_arready_i) begin
-      arvalid_q <= 1'b0;
+  always_comb begin
+    if (ar_grant[SG_SLOT]) begin
+      ar_in = '{id: SG_FETCH_ID, addr: granted_fetch, len: '0};
+    end else begin
+      ar_in = '{id: AXI_ID_W'(ar_index), addr: granted_burst.addr, len: granted_burst.shape.len};
     end
   end
 
-  assign m_axi_arvalid_o = arvalid_q;
-  assign m_axi_arid_o    = arid_q;
-  assign m_axi_araddr_o  = araddr_q;
-  assign m_axi_arlen_o   = 8'(arlen_q);
+  // address queue, two entries so that one address can leave per cycle
+  pcp_fifo #(
+    .data_t (axi_addr_t),
+    .DEPTH  (AR_QUEUE_DEPTH)
+  ) u_ar (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (ar_grant != '0),
+    .in_ready_o  (ar_room),
+    .in_data_i   (ar_in),
+    .out_valid_o (m_axi_arvalid_o),
+    .out_ready_i (m_axi_arready_i),
+    .out_data_o  (ar_out),
+    .count_o     (ar_count)
+  );
+
+  assign m_axi_arid_o   = ar_out.id;
+  assign m_axi_araddr_o = ar_out.addr;
+  assign m_axi_arlen_o  = 8'(ar_out.len);
 
   // owners of scatter-list fetches, which share one id and return in order
   pcp_fifo #(
@@ -279,7 +281,7 @@ module pcp_dma_rd
     end
   end
 
-  assign idle_o = (outstanding_q == '0) && !arvalid_q && !r_valid_q && (busy == '0);
+  assign idle_o = (outstanding_q == '0) && (ar_count == '0) && !r_valid_q && (busy == '0);
 
 `ifdef PCP_ASSERTIONS_ON
   // every outstanding burst belongs to one client or to one entry fetch

@@ -45,9 +45,9 @@ module pcp_dma_sg
   logic      entry_err_q;
   piece_t    entry_q;
   logic      entry_ok;
-  logic      entry_covers;
+  logic      entry_covers_q;
   xfer_len_t entry_take;
-  logic [XFER_LEN_W:0] entry_left;
+  xfer_len_t entry_left;
 
   logic      piece_push;
   piece_t    piece_in;
@@ -73,26 +73,29 @@ module pcp_dma_sg
     end
   end
 
+  // the length compare is made as the entry is registered, so that it stays off the piece push.
+  // remain_q cannot change between the two cycles, because no entry is taken and no transfer
+  // starts while the fetch is pending
   always_ff @(posedge clk_i) begin
     if (entry_valid_i) begin
-      entry_q <= '{addr: entry_i.addr, len: entry_i.len, last: entry_i.last};
+      entry_q        <= '{addr: entry_i.addr, len: entry_i.len, last: entry_i.last};
+      entry_covers_q <= (entry_i.len >= remain_q);
     end
   end
 
-  assign entry_left   = {1'b0, remain_q} - {1'b0, entry_q.len};
-  assign entry_covers = entry_left[XFER_LEN_W] || (entry_left == '0);
-  assign entry_take   = entry_covers ? remain_q : entry_q.len;
-  assign entry_ok     = entry_valid_q && !stop_i && !entry_err_q && (entry_q.len != '0) &&
-                        (entry_covers || !entry_q.last);
+  assign entry_left = remain_q - entry_q.len;
+  assign entry_take = entry_covers_q ? remain_q : entry_q.len;
+  assign entry_ok   = entry_valid_q && !stop_i && !entry_err_q && (entry_q.len != '0) &&
+                      (entry_covers_q || !entry_q.last);
 
   assign dma_error_o = entry_valid_q && !stop_i && entry_err_q;
   assign sg_error_o  = entry_valid_q && !stop_i && !entry_err_q &&
-                       ((entry_q.len == '0) || (!entry_covers && entry_q.last));
+                       ((entry_q.len == '0) || (!entry_covers_q && entry_q.last));
 
   // pieces in list order
   assign piece_push  = start_i ? !req_i.sg : entry_ok;
   assign piece_in    = start_i ? '{addr: req_i.addr, len: req_i.len, last: 1'b1} :
-                                 '{addr: entry_q.addr, len: entry_take, last: entry_covers};
+                                 '{addr: entry_q.addr, len: entry_take, last: entry_covers_q};
   assign piece_flush = stop_i && !start_i;
 
   pcp_fifo #(
@@ -130,10 +133,10 @@ module pcp_dma_sg
           list_q <= list_q + AXI_ADDR_W'(SG_ENTRY_BYTES);
         end
         if (entry_valid_q) begin
-          more_q <= entry_ok && !entry_covers;
+          more_q <= entry_ok && !entry_covers_q;
         end
         if (entry_ok) begin
-          remain_q <= entry_covers ? '0 : entry_left[XFER_LEN_W-1:0];
+          remain_q <= entry_covers_q ? '0 : entry_left;
         end
       end
     end
@@ -157,6 +160,7 @@ module pcp_dma_sg
   `PCP_ASSERT(entry_single_a, entry_valid_i |-> !entry_valid_q, clk_i, rst_ni)
   `PCP_ASSERT(piece_room_a, piece_push |-> piece_room, clk_i, rst_ni)
   `PCP_ASSERT(start_empty_a, start_i |-> (piece_count == '0), clk_i, rst_ni)
+  `PCP_ASSERT(remain_stable_a, entry_valid_q |-> $stable(remain_q), clk_i, rst_ni)
   `PCP_ASSERT(past_last_a, fetch_grant_i |-> more_q, clk_i, rst_ni)
 
 endmodule

@@ -47,6 +47,7 @@ module pcp_dma_wr
 );
 
   localparam int unsigned ORDER_DEPTH = 16;
+  localparam int unsigned AW_QUEUE_DEPTH = 2;
 
   logic      [WR_CLIENTS-1:0] burst_valid;
   wr_addr_t  [WR_CLIENTS-1:0] burst;
@@ -62,14 +63,12 @@ module pcp_dma_wr
   logic [WR_CLIENTS-1:0]      aw_req;
   logic [WR_CLIENTS-1:0]      aw_grant;
   logic [WR_CLIENT_W-1:0]     aw_index;
-  logic                       aw_free;
+  logic                       aw_space;
   logic                       aw_room;
+  axi_addr_t                  aw_out;
+  logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_count;
   logic                       grant_issue;
 
-  logic                       awvalid_q;
-  logic [AXI_ID_W-1:0]        awid_q;
-  addr_t                      awaddr_q;
-  burst_len_t                 awlen_q;
   logic [WR_CNT_W-1:0]        outstanding_q;
   logic [WR_CLIENTS-1:0][WR_CNT_W-1:0] client_count_q;
 
@@ -149,8 +148,8 @@ module pcp_dma_wr
   end
 
   // address arbitration, where a dropped burst takes no address slot
-  assign aw_free = !awvalid_q || m_axi_awready_i;
-  assign aw_room = aw_free && (outstanding_q < WR_CNT_W'(WR_OUTSTANDING));
+  // the grant waits on the address queue's own count and never on the port's ready
+  assign aw_room = aw_space && (outstanding_q < WR_CNT_W'(WR_OUTSTANDING));
   assign aw_req  = burst_valid & (burst_drop | {WR_CLIENTS{aw_room}}) & {WR_CLIENTS{order_ready}};
 
   pcp_dma_rr #(
@@ -167,26 +166,26 @@ module pcp_dma_wr
   assign burst_grant = aw_grant;
   assign grant_issue = (aw_grant != '0) && !burst_drop[aw_index];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      awvalid_q <= 1'b0;
-      awid_q    <= '0;
-      awaddr_q  <= '0;
-      awlen_q   <= '0;
-    end else if (grant_issue) begin
-      awvalid_q <= 1'b1;
-      awid_q    <= AXI_ID_W'(aw_index);
-      awaddr_q  <= burst[aw_index].addr;
-      awlen_q   <= burst[aw_index].len;
-    end else if (m_axi_awready_i) begin
-      awvalid_q <= 1'b0;
-    end
-  end
+  // address queue, two entries so that one address can leave per cycle
+  pcp_fifo #(
+    .data_t (axi_addr_t),
+    .DEPTH  (AW_QUEUE_DEPTH)
+  ) u_aw (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (grant_issue),
+    .in_ready_o  (aw_space),
+    .in_data_i   ('{id: AXI_ID_W'(aw_index), addr: burst[aw_index].addr, len: burst[aw_index].len}),
+    .out_valid_o (m_axi_awvalid_o),
+    .out_ready_i (m_axi_awready_i),
+    .out_data_o  (aw_out),
+    .count_o     (aw_count)
+  );
 
-  assign m_axi_awvalid_o = awvalid_q;
-  assign m_axi_awid_o    = awid_q;
-  assign m_axi_awaddr_o  = awaddr_q;
-  assign m_axi_awlen_o   = 8'(awlen_q);
+  assign m_axi_awid_o   = aw_out.id;
+  assign m_axi_awaddr_o = aw_out.addr;
+  assign m_axi_awlen_o  = 8'(aw_out.len);
 
   // write data in address order
   pcp_fifo #(
@@ -287,7 +286,7 @@ module pcp_dma_wr
 
   assign comb_busy_o = busy[WR_COMB];
 
-  assign idle_o = (outstanding_q == '0) && !awvalid_q && !wvalid_q && !order_valid &&
+  assign idle_o = (outstanding_q == '0) && (aw_count == '0) && !wvalid_q && !order_valid &&
                   !b_valid_q && (busy == '0);
 
 `ifdef PCP_ASSERTIONS_ON
