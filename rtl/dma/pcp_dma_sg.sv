@@ -35,8 +35,13 @@ module pcp_dma_sg
 
   localparam int unsigned PIECE_DEPTH = 2;
   localparam int unsigned PIECE_CNT_W = $clog2(PIECE_DEPTH + 1);
+  localparam int unsigned ENTRY_OFF_W = $clog2(SG_ENTRY_BYTES);
+  localparam int unsigned LIST_SPLIT = AXI_ADDR_W / 2;
+  localparam int unsigned LIST_LOW_W = LIST_SPLIT - ENTRY_OFF_W;
 
-  addr_t     list_q;
+  logic [AXI_ADDR_W-1:ENTRY_OFF_W] list_q;
+  logic      list_carry_q;
+  logic [LIST_LOW_W:0] list_low_next;
   xfer_len_t remain_q;
   logic      more_q;
   logic      pending_q;
@@ -59,7 +64,7 @@ module pcp_dma_sg
   // ahead of it leave a slot for it
   assign fetch_valid_o = more_q && !pending_q && !stop_i &&
                          (piece_count < PIECE_CNT_W'(PIECE_DEPTH));
-  assign fetch_addr_o  = {list_q[AXI_ADDR_W-1:BEAT_OFF_W], BEAT_OFF_W'(0)};
+  assign fetch_addr_o  = {list_q, ENTRY_OFF_W'(0)};
 
   // entries are registered ahead of the length arithmetic, which is too long a path from the
   // read data of a far walker
@@ -116,22 +121,40 @@ module pcp_dma_sg
 
   assign idle_o = !more_q && !pending_q && (piece_count == '0);
 
+  // list address, stepped in two halves
+  assign list_low_next = {1'b0, list_q[LIST_SPLIT-1:ENTRY_OFF_W]} + 1'b1;
+
+  // the upper half takes its carry a cycle late to split the long increment. Nothing reads the
+  // address in that cycle, because the fetch just granted holds fetch_valid_o low
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      list_q   <= '0;
+      list_q       <= '0;
+      list_carry_q <= 1'b0;
+    end else if (start_i) begin
+      list_q       <= req_i.addr[AXI_ADDR_W-1:ENTRY_OFF_W];
+      list_carry_q <= 1'b0;
+    end else begin
+      list_carry_q <= fetch_grant_i && list_low_next[LIST_LOW_W];
+      if (fetch_grant_i) begin
+        list_q[LIST_SPLIT-1:ENTRY_OFF_W] <= list_low_next[LIST_LOW_W-1:0];
+      end
+      if (list_carry_q) begin
+        list_q[AXI_ADDR_W-1:LIST_SPLIT] <= list_q[AXI_ADDR_W-1:LIST_SPLIT] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       remain_q <= '0;
       more_q   <= 1'b0;
     end else begin
       if (start_i) begin
-        list_q   <= req_i.addr;
         remain_q <= req_i.len;
         more_q   <= req_i.sg;
       end else if (stop_i) begin
         more_q <= 1'b0;
       end else begin
-        if (fetch_grant_i) begin
-          list_q <= list_q + AXI_ADDR_W'(SG_ENTRY_BYTES);
-        end
         if (entry_valid_q) begin
           more_q <= entry_ok && !entry_covers_q;
         end
@@ -161,6 +184,7 @@ module pcp_dma_sg
   `PCP_ASSERT(piece_room_a, piece_push |-> piece_room, clk_i, rst_ni)
   `PCP_ASSERT(start_empty_a, start_i |-> (piece_count == '0), clk_i, rst_ni)
   `PCP_ASSERT(remain_stable_a, entry_valid_q |-> $stable(remain_q), clk_i, rst_ni)
+  `PCP_ASSERT(list_carry_a, list_carry_q |-> !fetch_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(past_last_a, fetch_grant_i |-> more_q, clk_i, rst_ni)
 
 endmodule

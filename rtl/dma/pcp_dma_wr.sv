@@ -70,6 +70,9 @@ module pcp_dma_wr
   logic                       grant_issue;
 
   logic [WR_CNT_W-1:0]        outstanding_q;
+  logic [WR_CNT_W-1:0]        w_waiting_q;
+  logic                       w_hold;
+  logic                       w_start;
   logic [WR_CLIENTS-1:0][WR_CNT_W-1:0] client_count_q;
 
   logic                       order_ready;
@@ -204,8 +207,13 @@ module pcp_dma_wr
     .count_o     (order_count)
   );
 
+  // a burst's data waits while its address is the second entry of the address queue, because
+  // every W beat must follow its AW on the port
+  assign w_hold = (aw_count == ($bits(aw_count))'(AW_QUEUE_DEPTH)) &&
+                  (w_waiting_q == WR_CNT_W'(1)) && (w_index_q == '0);
   assign w_free = !wvalid_q || m_axi_wready_i;
-  assign w_step = order_valid && data_valid[order.client] && (order.drop || w_free);
+  assign w_step = order_valid && data_valid[order.client] && (order.drop || (w_free && !w_hold));
+  assign w_start = w_step && !order.drop && (w_index_q == '0);
   assign w_end  = w_step && (w_index_q == order.len);
 
   always_comb begin
@@ -273,9 +281,11 @@ module pcp_dma_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outstanding_q  <= '0;
+      w_waiting_q    <= '0;
       client_count_q <= '0;
     end else begin
       outstanding_q <= outstanding_q + WR_CNT_W'(grant_issue) - WR_CNT_W'(b_valid_q && b_known);
+      w_waiting_q   <= w_waiting_q + WR_CNT_W'(grant_issue) - WR_CNT_W'(w_start);
       for (int c = 0; c < int'(WR_CLIENTS); c++) begin
         client_count_q[c] <= client_count_q[c] +
                              WR_CNT_W'(grant_issue && (aw_index == WR_CLIENT_W'(c))) -
@@ -353,6 +363,7 @@ module pcp_dma_wr
     clk_i, rst_ni)
   `PCP_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[BEAT_OFF_W-1:0] == '0), clk_i,
               rst_ni)
+  `PCP_ASSERT(w_waiting_range_a, w_waiting_q <= outstanding_q, clk_i, rst_ni)
   `PCP_ASSERT(outstanding_range_a, outstanding_q <= WR_CNT_W'(WR_OUTSTANDING), clk_i, rst_ni)
   `PCP_ASSERT(b_id_known_a, b_valid_q |-> b_known, clk_i, rst_ni)
   `PCP_ASSERT(w_strb_a, m_axi_wvalid_o |-> (m_axi_wstrb_o != '0), clk_i, rst_ni)
