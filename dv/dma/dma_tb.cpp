@@ -109,6 +109,27 @@ PCP_TEST(full_load) {
   PCP_CHECK_EQ(env.mem.max_wr_outstanding_seen(), 8, "most write bursts outstanding");
 }
 
+// with the address port always ready and a slow memory, the first 16 read addresses leave on
+// 16 consecutive cycles
+PCP_TEST(ar_back_to_back) {
+  AxiMemConfig cfg;
+  cfg.rd_lat_min = 150;
+  cfg.rd_lat_max = 150;
+  Env env(cfg, 200'000);
+  unsigned run = 0;
+  unsigned longest = 0;
+  env.tb.on_before_edge([&] {
+    Top* t = env.top();
+    run = (t->m_axi_arvalid_o && t->m_axi_arready_i) ? run + 1 : 0;
+    longest = std::max(longest, run);
+  });
+  env.rd[RD_LLR].push(env.read_of(env.direct(16384, 0)));
+  env.rd[RD_ENC_PAYLOAD].push(env.read_of(env.direct(16384, 0)));
+  env.run_until_quiet(100'000);
+  PCP_CHECK_EQ(env.mem.max_rd_outstanding_seen(), 16, "most read bursts outstanding");
+  check(longest >= 16, "longest run of read addresses on consecutive cycles is %u", longest);
+}
+
 // a client that takes a beat in 20 cycles beside a fast one, with rready checked high by the memory
 PCP_TEST(slow_client) {
   AxiMemConfig cfg = AxiMemConfig::stress();
