@@ -1078,15 +1078,17 @@ The write side is a bounded proof of depth 17 from reset, with ABC's bmc3.
 k-induction at depth 4 does not close (its step fails on ``w_room_a``), and
 the invariants that would tie the property model to the channels' own
 counters and queues have not been written. The cover run reaches a done
-report with DMA_ERROR at step 6, a combining done report while the
+report with DMA_ERROR at step 7, a combining done report while the
 completion writer has bursts outstanding and another combining transfer is
-open at step 9, a burst issued while both clients have bursts outstanding at
-step 10 and four open transfers of one client at step 15. These collisions of
-the two clients, and the fourth open transfer, lie within the depth.
+open at step 9, and a burst issued while both clients have bursts
+outstanding at step 10. These collisions of the two clients lie within the
+depth.
 
-Eight outstanding bursts are first reached at step 17, past the depth, so
-``burst_limit_a``, ``w_room_a`` and ``open_limit_a`` are checked by the proof
-only below their limits. A copy that lets a ninth burst through, or a fifth
+Four open transfers of one client and eight outstanding bursts are both
+first reached at step 18, past the depth, so ``burst_limit_a``, ``w_room_a``
+and ``open_limit_a`` are checked by the proof only below their limits. A
+proof of depth 19 would hold both limits, but each added step about doubles
+the run time of the proof, so the depth stays at 17. A copy that lets a ninth burst through, or a fifth
 transfer open, passes the proof and fails ``make formal-sim``, whose stimulus
 holds 8 bursts outstanding, and 4 combining transfers open, in most of its
 cycles. Any other fault that needs more than 17 cycles from reset is likewise
