@@ -1088,10 +1088,10 @@ Four open transfers of one client and eight outstanding bursts are both
 first reached at step 18, past the depth, so ``burst_limit_a``, ``w_room_a``
 and ``open_limit_a`` are checked by the proof only below their limits. A
 proof of depth 19 would hold both limits, but each added step about doubles
-the run time of the proof, so the depth stays at 17. A copy that lets a ninth burst through, or a fifth
-transfer open, passes the proof and fails ``make formal-sim``, whose stimulus
-holds 8 bursts outstanding, and 4 combining transfers open, in most of its
-cycles. Any other fault that needs more than 17 cycles from reset is likewise
+the run time of the proof, so the depth stays at 17. A copy that lets a
+ninth burst through, or a fifth transfer open, passes the proof and fails
+``make formal-sim``, whose stimulus holds 8 bursts outstanding, and 4
+combining transfers open, in most of its cycles. Any other fault that needs more than 17 cycles from reset is likewise
 left to the simulator run. The hold of combining reads in ``pcp_dma``
 (``comb_hold``) is not proved. It is the OR of the combining client's raised
 request and the busy signal above.
