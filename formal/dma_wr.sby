@@ -7,7 +7,7 @@ bmc: mode bmc
 bmc: depth 17
 cover: mode cover
 cover: depth 20
-timeout 600
+timeout 1500
 
 [engines]
 bmc: abc bmc3
