@@ -30,3 +30,4 @@ export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # macros go in columns at the core's edges with their pins on the routing grid
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))pin_access.tcl
