@@ -26,6 +26,9 @@ export PLACE_DENSITY    ?= 0.60
 # hold repair aims past zero because the clock tree is deeper than the 100 ps minimum input
 # delay, which left input-to-register paths short at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_repair.tcl
 
 # macros go in columns at the core's edges with their pins on the routing grid
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))pin_access.tcl
