@@ -85,40 +85,15 @@ $(PNR_UNITS:%=pnr-check-%): pnr-check-%:
 	  > $(CURDIR)/$(PNR_DIR)/$*/corners.log 2>&1
 	@python3 -c "$$PNR_CHECK" $(PNR_DIR)/$* | tee $(PNR_DIR)/$*/check.txt
 
-# an x of the reference must be matched whatever it holds (golden_x: free), unless a unit lists its
-# x as don't-cares here. Such a job then fails unless the reference holds exactly the listed x
-# findings (a warning by its file and line) and number of constants with an x bit, so that a new x
-# is looked at before it is let through.
-# pcp_llr_fe: the state register's next value holds an x in the states where its enable is low
-# (x Const). The write-back reads past the end of its word when its sub-word counter is 1 (x Index,
-# SV-276), which in the 16-lane build needs N below 32, a length that descriptor validation ends
-# with an error before the front end sees it. Under free the proof ends with no answer.
-EQ_GOLDEN_X_pcp_llr_fe   := dont_care
-EQ_X_FINDINGS_pcp_llr_fe := x Index in pcp_llr_fe|x Const in pcp_llr_fe|warning rtl/fe/pcp_comb_wb.sv:137:
-EQ_X_CONSTANTS_pcp_llr_fe := 17
-
-EQ_X_KINDS := x|z|undriven|full_case|parallel_case|latch|warning
-
 # the reference is written from the same sources as the netlist, beside its synthesis; eqcheck
 # wants its inputs one folder below the folder it runs in
 .PHONY: $(PNR_UNITS:%=eqcheck-%)
 $(PNR_UNITS:%=eqcheck-%): eqcheck-%:
-	@if [ "$(or $(EQ_GOLDEN_X_$*),free)" != free ]; then \
-	  found="$$(grep -E '^($(EQ_X_KINDS)) ' $(PNR_DIR)/$*/eq/findings.txt | \
-	    sed -E 's/^(warning [^ ]*:[0-9]+:).*/\1/' | sort | paste -sd '|')"; \
-	  listed="$$(printf '%s\n' '$(EQ_X_FINDINGS_$*)' | tr '|' '\n' | sort | paste -sd '|')"; \
-	  constants=$$(grep -cE "[0-9]+'b[01xz]*x" $(PNR_DIR)/$*/eq/ref.v); \
-	  if [ "$$found" != "$$listed" ] || [ "$$constants" != "$(EQ_X_CONSTANTS_$*)" ]; then \
-	    echo "eqcheck-$*: x findings '$$found' and $$constants constants with x, listed" \
-	      "'$$listed' and $(EQ_X_CONSTANTS_$*)"; \
-	    exit 1; \
-	  fi; \
-	fi
 	cp $(PNR_DIR)/$*/results/asap7/pcp/base/6_final.v $(PNR_DIR)/$*/eq/routed.v
 	printf '%s\n' "input_paths:" "  - ['eq/ref.v', 'eq/ref.v.boxes']" "  - ['eq/routed.v', 'eq/ref.v.boxes']" \
 	  "verilog_design1_top: '$*'" "verilog_design2_top: '$*'" \
 	  "liberty_files: [$$(printf "'%s', " $(call flow_var,LIB_FILES) | sed 's/, $$//')]" \
-	  "mode: replace" "reset: {rst_ni: 0}" "reset_cycles: 2" "golden_x: $(or $(EQ_GOLDEN_X_$*),free)" "coarse_cells: true" "clock: ['clk_i']" \
+	  "mode: replace" "reset: {rst_ni: 0}" "reset_cycles: 2" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" \
 	  "hints: ['eq/stages']" "threads: $(JOBS)" "budget_wall_s: 3600" \
 	  "report_json: eq/report.json" > $(PNR_DIR)/$*/eq.yaml
 	cd $(PNR_DIR)/$* && eqcheck --config eq.yaml > eq/eqcheck.log 2>&1; \
