@@ -188,8 +188,12 @@ PCP_TEST(review_dr25_cpl_en_cleared) { records_after_failure(false); }
 PCP_TEST(review_dr25_cpl_en_set) { records_after_failure(true); }
 
 // DR-26: STOP during a read of decode indices 8 to 11 whose first beat of index 8 fails; IDLE is
-// read back to back and must stay clear until the re-read and its job have completed
-PCP_TEST(review_dr26_stop_reread_idle) {
+// read back to back and must stay clear until the re-read and its job have completed. A STATUS read
+// samples one cycle in several, so the case runs once for each phase of the reads against the
+// failure, and every cycle of the window is sampled by one of them.
+static constexpr unsigned kStatusPhases = 8;
+
+static void stop_reread_idle(unsigned phase) {
   Env env(AxiMemConfig::fast(), 2000000);
   Watch watch(env);
   env.axil.random_delays = false;
@@ -222,6 +226,13 @@ PCP_TEST(review_dr26_stop_reread_idle) {
   };
   std::vector<Sample> samples;
   bool slowed = false;
+  for (unsigned i = 0; i < phase; i++) {
+    if (!slowed && !watch.r_error.empty()) {
+      env.mem.config().ar_ready_pct = 2;
+      slowed = true;
+    }
+    env.tb.step(1);
+  }
   const uint64_t end = env.tb.cycle() + 60000;
   while (env.tb.cycle() < end) {
     if (!slowed && !watch.r_error.empty()) {
@@ -286,6 +297,11 @@ PCP_TEST(review_dr26_stop_reread_idle) {
   env.wait_idle();
   expect_eq(env.rd_ring(env.dec, PCP_RING_CONS), 12, "DEC_CONS after STOP is cleared");
   check(!env.pending(), "jobs without records");
+}
+
+PCP_TEST(review_dr26_stop_reread_idle) {
+  for (unsigned phase = 0; phase < kStatusPhases; phase++)
+    run_case("STATUS reads delayed by " + std::to_string(phase) + " cycles", [&] { stop_reread_idle(phase); });
 }
 
 // DR-27: a ring of 4, DEC_CONS = 4, DEC_PROD = 8, index 6's first beat fails; software reuses
