@@ -39,8 +39,9 @@ module pcp_enc_pack
   logic [15:0]          base_q;
   logic                 inside_q;
 
-  logic [16:0]          keep_lo;
-  logic [16:0]          keep_hi;
+  logic                 range_valid_q;
+  logic [16:0]          keep_lo_q;
+  logic [16:0]          keep_hi_q;
   logic [KEEP_W-1:0]    lo;
   logic [KEEP_W-1:0]    hi;
 
@@ -85,26 +86,42 @@ module pcp_enc_pack
     .count_o     ()
   );
 
-  // s0: the transmitted range of positions, [N - E, N) with puncturing and [0, E) otherwise
-  always_comb begin
-    logic [16:0] n;
-    logic [16:0] base;
-    n       = 17'(1) << job_n_log2_i;
-    base    = in_i.sof ? '0 : 17'(base_q);
-    keep_lo = job_puncture_i ? n - 17'(job_e_i) : '0;
-    keep_hi = job_puncture_i ? n : 17'(job_e_i);
-    lo = '0;
-    hi = '0;
-    if (keep_lo > base) begin
-      lo = (keep_lo - base >= 17'(LANES)) ? KEEP_W'(LANES) : KEEP_W'(keep_lo - base);
+  // job range, [N - E, N) with puncturing and [0, E) otherwise
+  // it is taken from the table a cycle after the head id changes, which keeps the table read off
+  // the word path at the cost of one idle cycle between back-to-back jobs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_valid_q <= 1'b0;
+    end else if (id_pop) begin
+      range_valid_q <= 1'b0;
+    end else if (id_valid) begin
+      range_valid_q <= 1'b1;
     end
-    if (keep_hi > base) begin
-      hi = (keep_hi - base >= 17'(LANES)) ? KEEP_W'(LANES) : KEEP_W'(keep_hi - base);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!range_valid_q) begin
+      keep_lo_q <= job_puncture_i ? (17'(1) << job_n_log2_i) - 17'(job_e_i) : '0;
+      keep_hi_q <= job_puncture_i ? (17'(1) << job_n_log2_i) : 17'(job_e_i);
+    end
+  end
+
+  // s0: the transmitted positions of this word
+  always_comb begin
+    logic [16:0] base;
+    base = in_i.sof ? '0 : 17'(base_q);
+    lo   = '0;
+    hi   = '0;
+    if (keep_lo_q > base) begin
+      lo = (keep_lo_q - base >= 17'(LANES)) ? KEEP_W'(LANES) : KEEP_W'(keep_lo_q - base);
+    end
+    if (keep_hi_q > base) begin
+      hi = (keep_hi_q - base >= 17'(LANES)) ? KEEP_W'(LANES) : KEEP_W'(keep_hi_q - base);
     end
   end
 
   // a job whose frame was dropped has no words here and is passed over
-  assign in_ready_o = id_valid && !job_dropped_i && s1_ready;
+  assign in_ready_o = id_valid && range_valid_q && !job_dropped_i && s1_ready;
   assign id_pop     = (in_valid_i && in_ready_o && in_i.eof) || (id_valid && job_dropped_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,6 +220,7 @@ module pcp_enc_pack
   );
 
   `PCP_ASSERT(dispatch_room_a, !dispatch_i || id_ready, clk_i, rst_ni)
+  `PCP_ASSERT(range_has_head_a, !range_valid_q || id_valid, clk_i, rst_ni)
   `PCP_ASSERT(dropped_not_started_a, !(id_valid && job_dropped_i) || !inside_q, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(out_hs_a, out_valid_o, out_ready_i, out_o, clk_i, rst_ni)
   `PCP_ASSERT(count_range_a, 32'(count_q) <= BUF_W, clk_i, rst_ni)
