@@ -23,10 +23,13 @@ module pcp_node_repspc
 
   logic                     valid_q;
   logic                     rep_q;
-  llr_t                     a_q [HALF];
-  llr_t                     b_q [HALF];
   logic signed [REP_W-1:0]  rep_sum;
-  llr_t                     right [HALF];
+  llr_t                     right_zero [HALF];
+  llr_t                     right_one [HALF];
+  logic [HALF-1:0]          hard_zero_q;
+  logic [HALF-1:0]          hard_one_q;
+  logic [ALPHA_W-1:0]       mag_zero_q [HALF];
+  logic [ALPHA_W-1:0]       mag_one_q [HALF];
   logic [HALF-1:0]          hard;
   logic [HALF-1:0]          spc;
   logic [ALPHA_W-1:0]       mag [HALF];
@@ -50,20 +53,31 @@ module pcp_node_repspc
     end
   end
 
+  // right half for either decision, so that c4 only selects
+  always_comb begin
+    for (int unsigned i = 0; i < HALF; i++) begin
+      right_zero[i] = g_llr(opnd_a_i[i], opnd_b_i[i], 1'b0);
+      right_one[i]  = g_llr(opnd_a_i[i], opnd_b_i[i], 1'b1);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     rep_q <= rep_sum[REP_W-1];
     for (int unsigned i = 0; i < HALF; i++) begin
-      a_q[i] <= opnd_a_i[i];
-      b_q[i] <= opnd_b_i[i];
+      hard_zero_q[i] <= right_zero[i][ALPHA_W-1];
+      hard_one_q[i]  <= right_one[i][ALPHA_W-1];
+      mag_zero_q[i]  <= right_zero[i][ALPHA_W-1] ? ALPHA_W'(-right_zero[i])
+                                                 : ALPHA_W'(right_zero[i]);
+      mag_one_q[i]   <= right_one[i][ALPHA_W-1] ? ALPHA_W'(-right_one[i])
+                                                : ALPHA_W'(right_one[i]);
     end
   end
 
   // c4: single parity check of the right half
   always_comb begin
+    hard = rep_q ? hard_one_q : hard_zero_q;
     for (int unsigned i = 0; i < HALF; i++) begin
-      right[i] = g_llr(a_q[i], b_q[i], rep_q);
-      hard[i]  = right[i][ALPHA_W-1];
-      mag[i]   = right[i][ALPHA_W-1] ? ALPHA_W'(-right[i]) : ALPHA_W'(right[i]);
+      mag[i] = rep_q ? mag_one_q[i] : mag_zero_q[i];
     end
     weak_low  = (mag[1] < mag[0]) ? 2'd1 : 2'd0;
     weak_high = (mag[3] < mag[2]) ? 2'd3 : 2'd2;
