@@ -1274,10 +1274,11 @@ the copies.
 
 The top-level tests of the review findings DR-23 to DR-29 were each run
 against a planted fault that breaks the finding's fix (rows ``m067`` to
-``m073``), and all of these rows but ``m070`` are killed by their named review
-case. Row ``m070`` survives because the back-to-back STATUS reads of
-``review_dr26_stop_reread_idle`` miss the single cycle in which the fault sets
-IDLE while the re-read is owed.
+``m073``), and every row is killed by its named review case. Row ``m070``
+sets IDLE for one cycle while the re-read is owed. It survived the first form
+of ``review_dr26_stop_reread_idle``, whose back-to-back STATUS reads sample
+one cycle in several, and is killed since the case runs at eight phases of
+those reads.
 
 Not covered here
 ----------------
