@@ -59,10 +59,12 @@ pnr:
 	exit $$status
 
 # synthesis, the stock flow to the final report with the worst paths of each corner, the
-# layout checks, then the routed netlist against the RTL
+# layout checks, then the routed netlist against the RTL. The hold repair on extracted routes
+# after detailed routing is a command of laypnr's own, so its hook lives here.
 pnr_flow = cd $(PNR_DIR)/$(1) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(LAYOUT_CONFIG) \
   DESIGN_NAME=$(1) SDC_FILE=$(LAYOUT_SDC) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) NUM_CORES=$(JOBS) \
-  OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/$(1).v
+  OPENROAD_EXE=$$(command -v laypnr) SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/$(1)/$(1).v \
+  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl
 
 .PHONY: $(PNR_UNITS:%=pnr-%) $(PNR_UNITS:%=pnr-check-%)
 $(PNR_UNITS:%=pnr-%): pnr-%:
