@@ -27,7 +27,6 @@ export PLACE_DENSITY    ?= 0.60
 # delay, which left input-to-register paths short at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
-export POST_DETAIL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))route_repair.tcl
 
 # macros go in columns at the core's edges with their pins on the routing grid
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
