@@ -998,7 +998,9 @@ p sets p's own bits for what it writes and clears them for every other path
 that points at p's slot there, and a candidate step copies the bits with the
 pointer rows. The survivor order is proved in a task of its own
 (``prove_sort``), and the task for the other properties (``prove_paths``)
-assumes it.
+assumes it. A third task (``prove_select``, k-induction with boolector)
+proves that the leaf-slot operands, selected a cycle ahead of each candidate
+load, equal a direct select from the slot registers.
 
 .. list-table::
    :header-rows: 1
