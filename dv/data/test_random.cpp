@@ -430,6 +430,7 @@ class Traffic : public TrafficChecks {
     if (fault == Fault::comb_list && !buffer.sg) fault = Fault::comb_read;
 
     Mode mode = buffer.n <= 12 ? pick_mode() : Mode::single;
+    if (fault == Fault::comb_writeback_list && !build_accepted().list_en) mode = Mode::single;
     if (mode == Mode::adaptive && buffer.desc.crc_len == 0) mode = Mode::list;
     unsigned list_size = list_size_of(mode);
     while (list_size > 1 && (list_size << buffer.n) > (1u << build().n_max_log2)) list_size /= 2;
@@ -659,7 +660,8 @@ class Traffic : public TrafficChecks {
   }
 
   // Every stream has a write-back list fault that reaches its record. A job aborted by the random
-  // aborts before its write-back never breaks its list, so a few more are tried.
+  // aborts before its write-back never breaks its list, and a busy buffer turns the attempt into a
+  // plain decode, so up to eight are tried. A build without lists gets an L = 1 job for it.
   void writeback_list_fault() {
     const uint64_t end = env.tb.cycle() + 8000000;
     auto idle = [this] {
@@ -667,7 +669,7 @@ class Traffic : public TrafficChecks {
         if (buffer.in_flight == 0) return true;
       return false;
     };
-    for (unsigned attempt = 0; attempt < 4 && counts.list_breaks_seen == 0; ++attempt) {
+    for (unsigned attempt = 0; attempt < 8 && counts.list_breaks_seen == 0; ++attempt) {
       ring_both();
       while (!idle()) {
         if (env.tb.cycle() > end) fatal("no combining buffer became free for a write-back list fault");
