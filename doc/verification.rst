@@ -881,7 +881,10 @@ rules.
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
 17, 48 streams of 360 jobs, in 26 minutes with two processes on a loaded
-machine, and all 48 passed. The counts below are their sums.
+machine, and all 48 passed. The counts below are their sums. That run was
+made before the last timing changes of the RTL. On the release, 47 of the 48
+streams pass, and the second stream of seed 8 ends an encode job aborted
+after its mask read failed with ABORTED where the test expects DMA_ERROR.
 
 .. list-table::
    :header-rows: 1
