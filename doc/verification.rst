@@ -1127,7 +1127,8 @@ left to the simulator run. The hold of combining reads in ``pcp_dma``
 (``comb_hold``) is not proved. It is the OR of the combining client's raised
 request and the busy signal above.
 
-The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
+The run times below are those of ``make formal`` in a clean-clone run of
+``.ci/run`` on 8 cores while other jobs shared the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1140,23 +1141,31 @@ The run times below are those of ``make formal`` with ``FORMAL_JOBS=2``.
    * - ``queue_cpl`` prove
      - smtbmc with yices
      - k-induction, 3
-     - 12 s
+     - 22 s
    * - ``list`` prove_sort
      - smtbmc with yices
      - k-induction, 2
-     - 203 s
+     - 251 s
    * - ``list`` prove_paths
      - smtbmc with yices
      - k-induction, 3
      - 14 s
+   * - ``list`` prove_select
+     - smtbmc with boolector
+     - k-induction, 2
+     - 8 s
    * - ``llr_fe`` prove
      - smtbmc with yices
      - k-induction, 4
-     - 1 s
+     - under 1 s
    * - ``dma_wr`` bmc
      - ABC bmc3
      - bounded, 17
-     - 100 s
+     - 159 s
+   * - ``dma_wr`` cover
+     - smtbmc with yices
+     - 20
+     - 395 s
 
 Coverage
 ~~~~~~~~
