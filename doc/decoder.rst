@@ -234,6 +234,49 @@ both selections. An attempt counts in ``ATTEMPTS`` and ``LIST_USED`` once the
 core has started it, so a job aborted between the attempts reports 1 and 1,
 and one aborted during or after the retry reports 2 and Lmax.
 
+Chase post-processing
+~~~~~~~~~~~~~~~~~~~~~
+
+A decode job with ``CHASE_T`` above zero decodes its frame again with test
+patterns when its last regular attempt fails the CRC. The last regular
+attempt is the attempt at L, or the retry at Lmax of an adaptive job. An
+adaptive job whose first attempt passes, or any job whose last regular
+attempt passes, runs no pattern.
+
+The front end ranks the transmitted positions of each frame while it loads
+the channel buffer. Without ``PUNCTURE`` these are positions 0 to E − 1, and
+with it positions N − E to N − 1, so shortened and punctured positions never
+take part. Position i has the key (|l_i|, i), where l_i is the 6-bit LLR that
+the channel buffer holds for it, after saturation and, with ``COMBINE``,
+after the combining sum. The T positions with the lowest keys are ranked
+q_0 to q_T−1 in increasing key order, so q_0 is the least reliable and a tie
+in magnitude goes to the lower index. Each channel buffer holds the ranked
+positions of its own frame.
+
+Pattern j, from 0 to P − 1, decodes the channel vector l^(j). It equals l
+except at the ranked positions. At q_b, with h_b = 1 when l_q_b is negative
+and 0 otherwise, l^(j) is −31 when h_b XOR bit b of j is 1 and +31 otherwise.
+Pattern 0 therefore keeps every hard decision and only makes the T positions
+certain. The channel buffer is never changed, so the combining write-back
+writes the sums l_i.
+
+The patterns run in the order j = 0, 1, up to P − 1, at the list size of the
+last regular attempt, and each is decoded and selected by the rules above.
+The first pattern whose selection finds a path that passes the CRC gives the
+result, and the job completes with CRC_OK set and no further attempt. When
+no pattern passes, the result is that of the last regular attempt (its path
+of rank 0), with CRC_OK clear. With ``OUT_CODEWORD`` the codeword estimate of
+the same attempt is written. ``LIST_USED`` is the list size of the last
+regular attempt, and ``ATTEMPTS`` and ``CHASE`` count the patterns as the
+interface specification states.
+
+Each pattern attempt is charged the bound of a regular attempt at its list
+size, so a job with p patterns costs the decode cycles of its regular
+attempts, p times the decode cycles of a pattern attempt, and every
+selection. The next job is kept out of the core until a Chase job's CRC
+passes or its last pattern fails, and no partial sum of an attempt is
+written until the selector has made its last read of the attempt before it.
+
 Node latencies and the bound
 ----------------------------
 

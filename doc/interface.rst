@@ -193,6 +193,19 @@ are accepted and discarded. An error ends only its own transfer, so the
 transfers before and after it on the same client complete with their own
 status.
 
+A failed read transfer reaches its client as the last beat, which carries
+the status and no data. The DMA presents that beat once the transfer's
+bursts in flight have returned and the beats it held for the client have
+been discarded, and the beat then takes the place of any beat that the
+client had not yet accepted. A failed write transfer reaches its client as
+its done report. A response other than OKAY to a burst or a list entry
+raises the error of the job or ring that owns the transfer no later than 8
+cycles after that last beat or done report is first valid at the client
+port, whether or not the client is ready to take it and whatever the job's
+data path is doing. This bound holds for every client: the descriptor,
+frozen mask, payload, LLR, combining and list entry reads, and the record,
+result, output and combining write-back writes.
+
 Registers
 ---------
 
@@ -217,13 +230,13 @@ read as zero, and W1C bits are cleared by writing one.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0001_0000
+     - 0001_0001
      - major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CAP``
      - RO
      - build
-     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17
+     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17, Chase post-processing accepted in bit 18 (set in every build)
    * - 0x010
      - ``CTRL``
      - RW
@@ -538,11 +551,25 @@ address and need not be aligned.
    * - 6
      - ``COMB_SG``
      - decode: ``COMB_ADDR`` points to a scatter list
-   * - 15:7
-     - reserved
-     - must be zero
+   * - 9:7
+     - ``CHASE_T``
+     - decode: T, the number of least reliable positions that Chase post-processing tests, 0 (off) to 6
+   * - 15:10
+     - ``CHASE_P``
+     - decode: P − 1, where P is the number of test patterns, 1 to 2^T
 
-An encode descriptor may set only ``PUNCTURE``, ``IN_SG`` and ``OUT_SG``.
+An encode descriptor may set only ``PUNCTURE``, ``IN_SG`` and ``OUT_SG``. A
+decode descriptor with ``CHASE_T`` of zero runs no Chase post-processing, and
+its ``CHASE_P`` is ignored. The decoder specification gives the ranking, the
+patterns and the order of attempts.
+
+Every CRC check of a wrong path passes by chance with a probability of about
+2^−C, and a Chase job checks more paths. A frame that no attempt decodes
+correctly is returned with CRC_OK set and a wrong payload with a probability
+of about 1 − (1 − 2^−C)^M, where M is the number of paths checked: L·(P + 1)
+for a job at list size L, and 1 + Lmax·(P + 1) for an adaptive job. With
+C = 11, L = 8 and P = 64 that is 22 % of such frames, against 0.4 % without
+Chase, so firmware chooses C, L and P together.
 
 Validation
 ~~~~~~~~~~
@@ -573,7 +600,9 @@ does no other memory access. When several checks fail, INVALID is reported.
      - INVALID
    * - decode: ``ADAPTIVE`` with C of 0, or with ``LIST_SIZE`` of 1
      - INVALID
-   * - a reserved flag set, or a decode-only flag in an encode descriptor
+   * - a decode-only flag in an encode descriptor, ``CHASE_T`` and ``CHASE_P`` included
+     - INVALID
+   * - decode with ``CHASE_T`` above zero: ``CHASE_T`` above 6, C of 0, P above 2^T, or ``CHASE_T`` above E
      - INVALID
    * - decode: ``LIST_SIZE`` above 1 or ``ADAPTIVE`` in a build without list decoding
      - UNSUPPORTED
@@ -695,11 +724,11 @@ Completion records
    * - 0x08
      - 1
      - ``ATTEMPTS``
-     - decode attempts run, 0 to 2
+     - decode attempts run, 0 to 66
    * - 0x09
      - 1
-     - reserved
-     - zero
+     - ``CHASE``
+     - bit 7 RAN, bit 6 PASSED, bits 5:0 the passing pattern j
    * - 0x0A
      - 2
      - ``RING_INDEX``
@@ -721,6 +750,20 @@ CRC_OK is set when C is above zero and the selected path's CRC matches. It is
 clear when C is zero. For a job that ends with any status other than OK,
 CRC_OK is clear and the cycle counts hold what was counted until the job
 ended. The cycle counters saturate at 2^32 − 1.
+
+``ATTEMPTS`` counts every decode attempt that the core started, Chase
+patterns included, so a Chase job reports at most 2 + 64. ``CYCLES`` is the
+sum of the decode cycles of every attempt and ``SELECT_CYCLES`` the sum of
+every selection. A selection that writes the result buffer ends in the cycle
+in which its last result word is in the buffer. A selection that writes
+nothing (the failing first attempt of an adaptive job, or a failing pattern)
+ends in the cycle in which the CRC result of its last path is known.
+
+``CHASE`` is zero when no pattern attempt was started. RAN is set once the
+first pattern attempt has started. PASSED is set, with bits 5:0 holding j,
+when pattern j passed its CRC and gave the result. A job whose patterns all
+failed reports RAN alone (0x80), and so does a job that ended during its
+patterns with a status other than OK.
 
 The two combining flags tell software what a combining job left in its
 combining buffer, whatever the job's status. The write-back starts in the
@@ -874,6 +917,21 @@ completes ABORTED without writing its output, and an abort in that cycle or
 later has no effect. The record's status tells software which of the two
 happened.
 
+A failed transfer and an abort of the same job are settled by the first one
+raised, and an error raised in the same cycle as the abort wins. The error
+is raised within the bound given in DMA clients, so an abort written after
+that bound has passed has no effect, and the job completes with the error's
+status (DMA_ERROR, or SG_ERROR for a list fault). An abort raised before the
+error ends the job ABORTED, and one written within the bound may end it
+either way.
+
+An abort of a decode job with Chase post-processing follows the same rules.
+A job without ``COMBINE`` that is aborted between two attempts, or during a
+pattern attempt, ends ABORTED once its in-flight steps have retired, starts
+no further attempt and writes no result. A combining job cannot be aborted
+once its load has ended, so an abort during its patterns has no effect, and
+the job completes with its own status.
+
 A job whose status was already set by validation keeps that status when it
 is aborted. A decode job whose K differs from its mask ends INVALID if the
 profile stage compared K before the abort took effect, and ABORTED otherwise.
@@ -938,6 +996,14 @@ Requests that meet
      - the read in progress completes and its jobs run
    * - two abort writes naming different jobs
      - each is handled in its own cycle; the register port takes one write at a time
+   * - an abort write and a Chase job's pattern attempt starting
+     - the order is free: the job ends ABORTED with or without that attempt counted in ``ATTEMPTS``, and no later attempt starts
+   * - an abort write and a pattern attempt's CRC pass
+     - the job ends ABORTED unless its result write has begun, as for any job
+   * - the next job's load into the other channel buffer and a Chase job's pattern attempt
+     - each buffer keeps its own ranked positions, and the patterns act only on the reads of the Chase job's own buffer
+   * - a combining job's write-back and a pattern attempt on the same buffer
+     - the write-back writes the stored sums, never pattern values, because the patterns never change the buffer
 
 Software that reuses a profile ID for a different mask must write
 PROFILE_FLUSH after every job that used the old mask has passed its profile

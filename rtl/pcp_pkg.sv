@@ -73,9 +73,40 @@ package pcp_pkg;
     JOB_ENCODE = 8'd1
   } job_type_e;
 
+  // chase post-processing
+  localparam int unsigned CHASE_T_MAX = 6;
+  localparam int unsigned CHASE_T_W = 3;
+  localparam int unsigned CHASE_J_W = 6;
+  localparam int unsigned CHASE_P_MAX = 1 << CHASE_T_MAX;
+
+  // attempts of one job: two regular ones and every pattern
+  localparam int unsigned ATTEMPTS_MAX = 2 + CHASE_P_MAX;
+  localparam int unsigned ATTEMPTS_W = $clog2(ATTEMPTS_MAX + 1);
+
+  typedef logic [N_MAX_LOG2-1:0] ch_pos_t;
+  typedef logic [ATTEMPTS_W-1:0] attempts_t;
+
+  // ranked positions of one channel buffer, rank 0 the least reliable
+  typedef ch_pos_t [CHASE_T_MAX-1:0] chase_rank_t;
+
+  // pattern of one attempt, carried by each of its channel reads
+  typedef struct packed {
+    logic                 en;
+    logic [CHASE_T_W-1:0] t;
+    logic [CHASE_J_W-1:0] j;
+  } chase_tag_t;
+
+  // record byte 0x09
+  typedef struct packed {
+    logic                 ran;
+    logic                 passed;
+    logic [CHASE_J_W-1:0] pattern;
+  } chase_result_t;
+
   // descriptor flags
   typedef struct packed {
-    logic [8:0] reserved;
+    logic [CHASE_J_W-1:0] chase_p;
+    logic [CHASE_T_W-1:0] chase_t;
     logic       comb_sg;
     logic       out_sg;
     logic       in_sg;
@@ -85,7 +116,7 @@ package pcp_pkg;
     logic       adaptive;
   } desc_flags_t;
 
-  localparam logic [15:0] DESC_FLAGS_DEC_MASK = 16'h007F;
+  localparam logic [15:0] DESC_FLAGS_DEC_MASK = 16'hFFFF;
   localparam logic [15:0] DESC_FLAGS_ENC_MASK = 16'h0038;
 
   // 64-byte descriptor, byte 0 in the low bits
@@ -116,7 +147,7 @@ package pcp_pkg;
     logic [31:0] select_cycles;
     logic [31:0] cycles;
     logic [15:0] ring_index;
-    logic [7:0]  reserved_09;
+    chase_result_t chase;
     logic [7:0]  attempts;
     logic [7:0]  list_used;
     logic [4:0]  reserved_flags;
@@ -245,10 +276,34 @@ package pcp_pkg;
     logic        crc_ok;
     logic        comb_undefined;
     logic [3:0]  list_used;
-    logic [3:0]  attempts;
+    attempts_t   attempts;
+    chase_result_t chase;
     logic [31:0] decode_cycles;
     logic [31:0] select_cycles;
   } dec_token_t;
+
+  // a further attempt can follow the one just decoded
+  function automatic logic attempt_follows(
+    input status_e status, input logic adaptive, input logic crc_on,
+    input logic [CHASE_T_W-1:0] chase_t, input logic [CHASE_J_W-1:0] chase_p,
+    input attempts_t attempts, input logic chase_ran, input logic [CHASE_J_W-1:0] chase_pattern);
+    logic adaptive_left;
+    logic pattern_left;
+    adaptive_left = LIST_EN && adaptive && (attempts == attempts_t'(1));
+    pattern_left  = (chase_t != '0) && crc_on && (!chase_ran || (chase_pattern != chase_p));
+    return (status == ST_OK) && (adaptive_left || pattern_left);
+  endfunction
+
+  // the attempt that follows: the adaptive retry first, then each pattern in order
+  function automatic chase_tag_t next_attempt(
+    input logic adaptive, input logic [CHASE_T_W-1:0] chase_t, input attempts_t attempts,
+    input logic chase_ran, input logic [CHASE_J_W-1:0] chase_pattern);
+    chase_tag_t tag;
+    tag.en = !(LIST_EN && adaptive && (attempts == attempts_t'(1)));
+    tag.t  = chase_t;
+    tag.j  = chase_ran ? chase_pattern + 1'b1 : '0;
+    return tag;
+  endfunction
 
   typedef struct packed {
     logic                  valid;
@@ -285,6 +340,22 @@ package pcp_pkg;
 
   typedef logic [RING_IDX_W-1:0] ring_idx_t;
   typedef logic [RING_LOG2_W-1:0] ring_log2_t;
+
+  // ring entry address from the base and the entry's byte offset, which covers the largest ring
+  // and the descriptor size
+  localparam int unsigned RING_SLOT_W = (1 << RING_LOG2_W) - 1;
+  localparam int unsigned RING_LOW_W = RING_SLOT_W + $clog2(DESC_BYTES);
+
+  // the offset is added to the low base bits alone, and their carry selects the upper base bits or
+  // their increment, to keep a long carry chain off the slot path
+  function automatic addr_t ring_entry_addr(input addr_t base, input logic [RING_LOW_W-1:0] offset);
+    logic [RING_LOW_W:0]              low_sum;
+    logic [AXI_ADDR_W-RING_LOW_W-1:0] high;
+    low_sum = {1'b0, base[RING_LOW_W-1:0]} + {1'b0, offset};
+    high    = low_sum[RING_LOW_W] ? base[AXI_ADDR_W-1:RING_LOW_W] + 1'b1 :
+                                    base[AXI_ADDR_W-1:RING_LOW_W];
+    return {high, low_sum[RING_LOW_W-1:0]};
+  endfunction
 
   typedef struct packed {
     addr_t      base;

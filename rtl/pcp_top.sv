@@ -133,6 +133,7 @@ module pcp_top
   logic                            ch_rd_buf;
   logic [CH_ADDR_W-1:0]            ch_rd_addr;
   logic [1:0][LANES-1:0][CH_W-1:0] ch_rd_data;
+  chase_rank_t [1:0]               ch_rank;
   logic                            cw_rd_en;
   logic [CW_ADDR_W-1:0]            cw_rd_addr;
   pcp_core_pkg::path_t             cw_rd_rank;
@@ -141,6 +142,7 @@ module pcp_top
   logic                            decide_valid;
   logic                            decide_ready;
   logic                            decide_retry;
+  chase_tag_t                      decide_tag;
 
   // encode path wiring
   logic       enc_job_valid;
@@ -336,7 +338,8 @@ module pcp_top
     .ch_rd_en_i         (ch_rd_en),
     .ch_rd_buf_i        (ch_rd_buf),
     .ch_rd_addr_i       (ch_rd_addr),
-    .ch_rd_data_o       (ch_rd_data)
+    .ch_rd_data_o       (ch_rd_data),
+    .ch_rank_o          (ch_rank)
   );
 
   pcp_dec_core u_dec_core (
@@ -356,6 +359,7 @@ module pcp_top
     .ch_rd_buf_o    (ch_rd_buf),
     .ch_rd_addr_o   (ch_rd_addr),
     .ch_rd_data_i   (ch_rd_data),
+    .ch_rank_i      (ch_rank),
     .cw_rd_en_i     (cw_rd_en),
     .cw_rd_addr_i   (cw_rd_addr),
     .cw_rd_rank_i   (cw_rd_rank),
@@ -363,7 +367,8 @@ module pcp_top
     .sel_release_i  (sel_release),
     .decide_valid_i (decide_valid),
     .decide_ready_o (decide_ready),
-    .decide_retry_i (decide_retry)
+    .decide_retry_i (decide_retry),
+    .decide_tag_i   (decide_tag)
   );
 
   pcp_select u_select (
@@ -386,6 +391,7 @@ module pcp_top
     .decide_valid_o   (decide_valid),
     .decide_ready_i   (decide_ready),
     .decide_retry_o   (decide_retry),
+    .decide_tag_o     (decide_tag),
     .mask_rd_en_o     (mask_rd_en),
     .mask_rd_addr_o   (mask_rd_addr),
     .mask_rd_data_i   (mask_rd_data),

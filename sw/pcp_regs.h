@@ -39,6 +39,7 @@
 #define PCP_CAP_L_MAX_LOG2_MASK   0x0000F000u
 #define PCP_CAP_LIST_EN           (1u << 16)
 #define PCP_CAP_COMBINE_EN        (1u << 17)
+#define PCP_CAP_CHASE_EN          (1u << 18)
 
 /* CTRL */
 #define PCP_CTRL_DEC_EN       (1u << 0)
@@ -94,7 +95,11 @@
 #define PCP_FLAG_IN_SG        (1u << 4)
 #define PCP_FLAG_OUT_SG       (1u << 5)
 #define PCP_FLAG_COMB_SG      (1u << 6)
-#define PCP_FLAGS_DEC_VALID   0x007Fu
+#define PCP_FLAG_CHASE_T_SHIFT 7
+#define PCP_FLAG_CHASE_T_MASK  0x0380u
+#define PCP_FLAG_CHASE_P_SHIFT 10
+#define PCP_FLAG_CHASE_P_MASK  0xFC00u
+#define PCP_FLAGS_DEC_VALID   0xFFFFu
 #define PCP_FLAGS_ENC_VALID   0x0038u
 
 /* completion record, 32 bytes, little endian */
@@ -105,6 +110,7 @@
 #define PCP_CPL_FLAGS         0x06u
 #define PCP_CPL_LIST_USED     0x07u
 #define PCP_CPL_ATTEMPTS      0x08u
+#define PCP_CPL_CHASE         0x09u
 #define PCP_CPL_RING_INDEX    0x0Au
 #define PCP_CPL_CYCLES        0x0Cu
 #define PCP_CPL_SELECT_CYCLES 0x10u
@@ -112,6 +118,12 @@
 #define PCP_CPL_FLAG_CRC_OK         (1u << 0)
 #define PCP_CPL_FLAG_COMB_UNDEFINED (1u << 1)
 #define PCP_CPL_FLAG_COMB_WRITTEN   (1u << 2)
+
+#define PCP_CPL_CHASE_PATTERN_MASK  0x3Fu
+#define PCP_CPL_CHASE_PASSED        (1u << 6)
+#define PCP_CPL_CHASE_RAN           (1u << 7)
+#define PCP_CHASE_T_MAX             6u
+#define PCP_ATTEMPTS_MAX            66u
 
 #define PCP_TYPE_DECODE       0u
 #define PCP_TYPE_ENCODE       1u

@@ -29,6 +29,7 @@ module pcp_dec_core
   output logic                            ch_rd_buf_o,
   output logic [CH_ADDR_W-1:0]            ch_rd_addr_o,
   input  logic [1:0][LANES-1:0][CH_W-1:0] ch_rd_data_i,
+  input  chase_rank_t [1:0]               ch_rank_i,
 
   // codeword port for the selector, CW_RD_LAT cycles
   input  logic                            cw_rd_en_i,
@@ -40,8 +41,12 @@ module pcp_dec_core
   // adaptive decision of the selector on a first attempt
   input  logic                            decide_valid_i,
   output logic                            decide_ready_o,
-  input  logic                            decide_retry_i
+  input  logic                            decide_retry_i,
+  input  chase_tag_t                      decide_tag_i
 );
+
+  logic unused_chase;
+  assign unused_chase = ^{ch_rank_i, decide_tag_i};
 
   typedef enum logic [1:0] {
     CORE_IDLE   = 2'd0,
@@ -192,7 +197,7 @@ module pcp_dec_core
             job_q.decode_cycles <= again_q ? cycles_sum : seq_cycles;
             job_q.list_used     <= 4'd1 << list_log2_q;
             job_q.paths         <= 4'(active);
-            job_q.attempts      <= again_q ? 4'd2 : 4'd1;
+            job_q.attempts      <= again_q ? attempts_t'(2) : attempts_t'(1);
             if (seq_aborted) begin
               job_q.status <= ST_ABORTED;
             end

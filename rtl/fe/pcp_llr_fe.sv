@@ -63,8 +63,13 @@ module pcp_llr_fe
   input  logic                                ch_rd_en_i,
   input  logic                                ch_rd_buf_i,
   input  logic [CH_ADDR_W-1:0]                ch_rd_addr_i,
-  output logic [1:0][LANES-1:0][CH_W-1:0]     ch_rd_data_o
+  output logic [1:0][LANES-1:0][CH_W-1:0]     ch_rd_data_o,
+
+  // ranked positions of each buffer, stable while the buffer is decoded
+  output chase_rank_t [1:0]                   ch_rank_o
 );
+
+  assign ch_rank_o = '0;
 
   localparam int unsigned CHUNK = BEAT_BYTES;
   localparam int unsigned CHUNK_LOG2 = $clog2(CHUNK);

@@ -52,8 +52,7 @@ module pcp_queue_cpl
   localparam int unsigned PTR_W = $clog2(RECORDS);
   localparam int unsigned POS_W = PTR_W + 1;
   localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
-  localparam int unsigned SLOT_W = (1 << RING_LOG2_W) - 1;
-  localparam int unsigned LOW_W = SLOT_W + CPL_ALIGN_LOG2;
+  localparam int unsigned SLOT_W = RING_SLOT_W;
 
   // record positions carry one bit above the entry index, so that full and empty differ
   typedef logic [POS_W-1:0] pos_t;
@@ -131,16 +130,6 @@ module pcp_queue_cpl
   assign unused_cfg = ^{cfg_i.dec_en, cfg_i.enc_en, cfg_i.stop, cfg_i.dec_ring, cfg_i.enc_ring,
                         cfg_i.dec_prod, cfg_i.enc_prod};
 
-  // the slot is added to the low base bits alone, and their carry selects the upper base bits or
-  // their increment, to keep a long carry chain off the slot path
-  function automatic addr_t entry_addr(input addr_t ring_base, input logic [SLOT_W-1:0] entry);
-    logic [LOW_W:0]              low_sum;
-    logic [AXI_ADDR_W-LOW_W-1:0] high;
-    low_sum = {1'b0, ring_base[LOW_W-1:0]} + {1'b0, entry, CPL_ALIGN_LOG2'(0)};
-    high    = low_sum[LOW_W] ? ring_base[AXI_ADDR_W-1:LOW_W] + 1'b1 : ring_base[AXI_ADDR_W-1:LOW_W];
-    return {high, low_sum[LOW_W-1:0]};
-  endfunction
-
   // a decode job is done once its combining write-back has reported its last response
   assign comb_wait   = dec_done_i.buf_valid && comb_pending_i[dec_done_i.buf_id];
   assign comb_failed = dec_done_i.buf_valid && (comb_status_i[dec_done_i.buf_id] != ST_OK);
@@ -200,6 +189,7 @@ module pcp_queue_cpl
     dec_record.comb_written  = comb_written && !dec_record.comb_undefined;
     dec_record.list_used     = 8'(dec_done_i.list_used);
     dec_record.attempts      = 8'(dec_done_i.attempts);
+    dec_record.chase         = dec_done_i.chase;
     dec_record.ring_index    = dec_done_i.job.ring_index;
     dec_record.cycles        = dec_done_i.decode_cycles;
     dec_record.select_cycles = dec_done_i.select_cycles;
@@ -255,7 +245,8 @@ module pcp_queue_cpl
         send_q <= entry_t'(issue_q);
       end
       if (state_q != SEND_REQ) begin
-        req_q.addr <= entry_addr(cfg_i.cpl_ring.base, SLOT_W'(send_index_q & ring_mask));
+        req_q.addr <= ring_entry_addr(
+            cfg_i.cpl_ring.base, RING_LOW_W'({SLOT_W'(send_index_q & ring_mask), CPL_ALIGN_LOG2'(0)}));
         req_q.len  <= 32'(CPL_BYTES);
         req_q.sg   <= 1'b0;
       end
@@ -375,7 +366,7 @@ module pcp_queue_cpl
   `PCP_ASSERT(error_in_flight_a, resp_error |-> in_flight != '0, clk_i, rst_ni)
   `PCP_ASSERT(
     record_reserved_a,
-    resp_ok |-> record_q[head_entry].reserved_14 == '0 && record_q[head_entry].reserved_09 == '0 && record_q[head_entry].reserved_flags == '0,
+    resp_ok |-> record_q[head_entry].reserved_14 == '0 && record_q[head_entry].reserved_flags == '0,
     clk_i, rst_ni)
   `PCP_ASSERT(retire_decode_only_a, retire_q.valid |-> $past(dec_free_o), clk_i, rst_ni)
   `PCP_ASSERT(full_no_record_a, ring_full_o |-> !take && !raise, clk_i, rst_ni)

@@ -13,7 +13,7 @@ module pcp_sel_adapt
   input  status_e    status_i,
   input  logic       adaptive_i,
   input  logic       crc_on_i,
-  input  logic [3:0] attempts_i,
+  input  attempts_t  attempts_i,
   input  logic [3:0] list_used_i,
 
   // outcome of a first attempt
@@ -24,8 +24,11 @@ module pcp_sel_adapt
   // decision to the core, which holds the next job until it arrives
   output logic       decide_valid_o,
   input  logic       decide_ready_i,
-  output logic       decide_retry_o
+  output logic       decide_retry_o,
+  output chase_tag_t decide_tag_o
 );
+
+  assign decide_tag_o = '0;
 
   logic    first_q;
   logic    valid_q;
@@ -35,7 +38,7 @@ module pcp_sel_adapt
   logic    first_in;
 
   // an attempt at L = 1 of an adaptive job with a crc can still retry
-  assign first_in = LIST_EN && status_i == ST_OK && adaptive_i && crc_on_i && attempts_i == 4'd1 &&
+  assign first_in = LIST_EN && status_i == ST_OK && adaptive_i && crc_on_i && attempts_i == attempts_t'(1) &&
                     list_used_i == 4'd1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,8 +85,8 @@ module pcp_sel_adapt
   `PCP_ASSERT(again_when_waiting_a, again_i == (take_i && waiting_q), clk_i, rst_ni)
   `PCP_ASSERT(again_same_job_a, !again_i || id_i == id_q, clk_i, rst_ni)
   `PCP_ASSERT(again_after_decision_a, !again_i || !valid_q, clk_i, rst_ni)
-  `PCP_ASSERT(again_attempts_a, !(again_i && status_i == ST_OK) || attempts_i == 4'd2, clk_i,
-              rst_ni)
+  `PCP_ASSERT(again_attempts_a, !(again_i && status_i == ST_OK) || attempts_i == attempts_t'(2),
+              clk_i, rst_ni)
   `PCP_ASSERT(no_retry_without_list_a, LIST_EN || !(first_q || waiting_q), clk_i, rst_ni)
   `PCP_COVER(retry_c, retry_i, clk_i, rst_ni)
   `PCP_COVER(pass_first_c, end_i, clk_i, rst_ni)

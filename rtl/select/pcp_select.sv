@@ -32,6 +32,7 @@ module pcp_select
   output logic                   decide_valid_o,
   input  logic                   decide_ready_i,
   output logic                   decide_retry_o,
+  output chase_tag_t             decide_tag_o,
 
   // mask port of the profile cache
   output logic                   mask_rd_en_o,
@@ -311,7 +312,8 @@ module pcp_select
     .first_o        (adapt_first),
     .decide_valid_o (decide_valid_o),
     .decide_ready_i (decide_ready_i),
-    .decide_retry_o (decide_retry_o)
+    .decide_retry_o (decide_retry_o),
+    .decide_tag_o   (decide_tag_o)
   );
 
   // result lines of 128 bits
