@@ -62,11 +62,11 @@ inline CplRecord record_from_image(const uint8_t* b) {
   r.c.flags = b[0x06];
   r.c.list_used = b[0x07];
   r.c.attempts = b[0x08];
-  r.c.reserved_09 = b[0x09];
+  r.c.chase = b[0x09];
   r.c.ring_index = uint16_t(get_le(&b[0x0A], 2));
   r.c.cycles = uint32_t(get_le(&b[0x0C], 4));
   r.c.select_cycles = uint32_t(get_le(&b[0x10], 4));
-  r.reserved_zero = b[0x09] == 0 && (b[0x06] & 0xF8) == 0;
+  r.reserved_zero = (b[0x06] & 0xF8) == 0;
   for (unsigned i = 0x14; i < 0x20; i++) r.reserved_zero = r.reserved_zero && b[i] == 0;
   r.c.reserved_zero = r.reserved_zero;
   return r;

@@ -3,10 +3,12 @@
 #include <cstring>
 #include <fstream>
 #include <sstream>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "pcp_model.h"
+#include "rings.h"
 
 using namespace pcp;
 
@@ -395,7 +397,7 @@ void test_jobs() {
   check(validate(bad, true, build) == ST_INVALID, "adaptive at list size 1");
   bad = desc;
   bad.flags = 0x80;
-  check(validate(bad, true, build) == ST_INVALID, "reserved flag");
+  check(validate(bad, true, build) == ST_INVALID, "CHASE_T of 1 without a CRC");
   bad = desc;
   bad.flags = FLAG_OUT_CODEWORD;
   check(validate(bad, false, build) == ST_INVALID, "decode-only flag on encode");
@@ -774,6 +776,324 @@ void test_list_jobs() {
   check(validate(wide, true, small) == ST_OK, "LIST_SIZE times N at N_MAX");
 }
 
+std::vector<int8_t> signed_values(std::initializer_list<int> values) {
+  std::vector<int8_t> out;
+  for (int value : values) out.push_back(int8_t(value));
+  return out;
+}
+
+void test_chase_rank() {
+  // all LLRs equal: ties go to the lower index
+  const std::vector<int8_t> equal(32, 5);
+  check(chase_rank(equal, 5, 32, false, 4) == std::vector<int>({0, 1, 2, 3}), "rank of equal LLRs");
+  const std::vector<int8_t> punctured_equal = front_end(std::vector<int8_t>(20, -5), 5, 20, true);
+  check(chase_rank(punctured_equal, 5, 20, true, 4) == std::vector<int>({12, 13, 14, 15}),
+        "rank of equal LLRs skips the punctured zeros");
+
+  // saturated inputs all have magnitude 31
+  std::vector<int8_t> wide(32);
+  for (int i = 0; i < 32; ++i) wide[i] = int8_t(i % 3 == 0 ? -128 : i % 3 == 1 ? 127 : 40);
+  const std::vector<int8_t> saturated = front_end(wide, 5, 32, false);
+  check(chase_rank(saturated, 5, 32, false, 6) == std::vector<int>({0, 1, 2, 3, 4, 5}), "rank of saturated LLRs");
+
+  // shortened: positions 24 to 31 hold +31 and take no part
+  std::vector<int8_t> input(24);
+  for (int i = 0; i < 24; ++i) input[i] = int8_t(10 + i);
+  input[0] = -3;
+  input[5] = -1;
+  input[17] = 2;
+  input[23] = 1;
+  const std::vector<int8_t> shortened = front_end(input, 5, 24, false);
+  check(chase_rank(shortened, 5, 24, false, 4) == std::vector<int>({5, 23, 17, 0}), "rank of a shortened frame");
+  check(chase_rank(shortened, 5, 24, false, 1) == std::vector<int>({5}), "rank at T = 1");
+  check(chase_rank(shortened, 5, 24, false, 6) == std::vector<int>({5, 23, 17, 0, 1, 2}), "rank at T = 6");
+
+  // punctured: the same input lands on positions 8 to 31
+  const std::vector<int8_t> punctured = front_end(input, 5, 24, true);
+  check(chase_rank(punctured, 5, 24, true, 4) == std::vector<int>({13, 31, 25, 8}), "rank of a punctured frame");
+
+  // combining sums: 20 - 19 = 1, -5 + 5 = 0, -1 + 0 = 1, 2 + 0 = 2, and the shortened 31 - 30 = 1 is left out
+  std::vector<int8_t> channel_input(28, 25);
+  channel_input[3] = 20;
+  channel_input[7] = -5;
+  channel_input[10] = 31;
+  channel_input[12] = 2;
+  channel_input[20] = -1;
+  std::vector<int8_t> stored(32, 0);
+  stored[3] = -19;
+  stored[7] = 5;
+  stored[10] = 31;
+  stored[29] = -30;
+  const std::vector<int8_t> sums = combine(front_end(channel_input, 5, 28, false), stored);
+  check(sums[3] == 1 && sums[7] == 0 && sums[10] == 31 && sums[29] == 1, "combining sums of the rank case");
+  check(chase_rank(sums, 5, 28, false, 4) == std::vector<int>({7, 3, 20, 12}), "rank of combining sums");
+  check(chase_rank(sums, 5, 28, false, 5) == std::vector<int>({7, 3, 20, 12, 0}), "rank of combining sums at T = 5");
+
+  bool thrown = false;
+  try {
+    chase_rank(equal, 5, 32, false, 33);
+  } catch (const std::invalid_argument&) {
+    thrown = true;
+  }
+  check(thrown, "rank refuses T above E");
+}
+
+void test_chase_patterns() {
+  // ranked {2, 4, 5} with hard decisions 0, 1, 0 (a zero LLR counts as 0)
+  const std::vector<int8_t> channel = signed_values({5, -3, 0, 7, -1, 2, -31, 4});
+  const std::vector<int> ranked = chase_rank(channel, 3, 8, false, 3);
+  check(ranked == std::vector<int>({2, 4, 5}), "pattern case ranking");
+  check(chase_apply(channel, ranked, 0) == signed_values({5, -3, 31, 7, -31, 31, -31, 4}), "pattern 0");
+  check(chase_apply(channel, ranked, 1) == signed_values({5, -3, -31, 7, -31, 31, -31, 4}), "pattern 1");
+  check(chase_apply(channel, ranked, 2) == signed_values({5, -3, 31, 7, 31, 31, -31, 4}), "pattern 2");
+  check(chase_apply(channel, ranked, 5) == signed_values({5, -3, -31, 7, -31, -31, -31, 4}), "pattern 5");
+  check(chase_apply(channel, ranked, 7) == signed_values({5, -3, -31, 7, 31, -31, -31, 4}), "pattern 7");
+  check(chase_apply(channel, {}, 0) == channel, "pattern with no ranked position");
+}
+
+void test_chase_fields() {
+  Build build;
+  Descriptor desc;
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  desc.flags = chase_flags(4, 16);
+  check(desc.flags == ((4 << 7) | (15 << 10)) && chase_t(desc) == 4 && chase_p(desc) == 16, "chase flags encoding");
+  desc.flags = 0xFC00;
+  check(chase_t(desc) == 0 && chase_p(desc) == 64, "CHASE_P of 63 is P = 64");
+
+  Descriptor bad = desc;
+  bad.flags = 0xFC00;
+  check(validate(bad, true, build) == ST_OK, "CHASE_P ignored with CHASE_T zero");
+  bad.flags = chase_flags(6, 64);
+  check(validate(bad, true, build) == ST_OK, "T = 6 with P = 64");
+  bad.flags = chase_flags(7, 1);
+  check(validate(bad, true, build) == ST_INVALID, "CHASE_T above 6");
+  bad.flags = chase_flags(2, 5);
+  check(validate(bad, true, build) == ST_INVALID, "P above 2^T");
+  bad.flags = chase_flags(2, 4);
+  check(validate(bad, true, build) == ST_OK, "P of 2^T");
+  bad.crc_len = 0;
+  check(validate(bad, true, build) == ST_INVALID, "CHASE_T without a CRC");
+  bad.flags = 0xFC00;
+  check(validate(bad, true, build) == ST_OK, "no CRC needed with CHASE_T zero");
+  bad = desc;
+  bad.n_log2 = 5;
+  bad.k = 2;
+  bad.e = 3;
+  bad.crc_len = 1;
+  bad.crc_poly = 1;
+  bad.flags = chase_flags(3, 8);
+  check(validate(bad, true, build) == ST_OK, "CHASE_T equal to E");
+  bad.flags = chase_flags(4, 1);
+  check(validate(bad, true, build) == ST_INVALID, "CHASE_T above E");
+  bad = desc;
+  bad.flags = chase_flags(1, 1);
+  check(validate(bad, false, build) == ST_INVALID, "CHASE_T in an encode descriptor");
+  bad.flags = chase_flags(0, 2);
+  check(validate(bad, false, build) == ST_INVALID, "CHASE_P in an encode descriptor");
+  Build reduced;
+  reduced.list_en = false;
+  bad = desc;
+  bad.flags = chase_flags(4, 16);
+  check(validate(bad, true, reduced) == ST_OK, "chase at L = 1 in an SC-only build");
+
+  // record byte 0x09 is a field, the reserved bytes are 0x14 to 0x1F
+  Completion record;
+  record.chase = CPL_CHASE_RAN | CPL_CHASE_PASSED | 37;
+  std::vector<uint8_t> bytes = pack_completion(record);
+  const Completion back = unpack_completion(bytes);
+  check(bytes[0x09] == 0xE5 && back.chase == 0xE5 && back.reserved_zero, "completion CHASE byte");
+  bytes[0x14] = 1;
+  check(!unpack_completion(bytes).reserved_zero, "completion reserved byte 0x14");
+  bytes[0x14] = 0;
+  bytes[0x1F] = 0x80;
+  check(!unpack_completion(bytes).reserved_zero, "completion reserved byte 0x1F");
+  bytes[0x1F] = 0;
+  const CplRecord image = record_from_image(bytes.data());
+  check(image.c.chase == 0xE5 && image.reserved_zero, "record image CHASE byte");
+  bytes[0x15] = 2;
+  check(!record_from_image(bytes.data()).reserved_zero, "record image reserved byte 0x15");
+
+  record.status = ST_OK;
+  record.attempts = 5;
+  record.list_used = 4;
+  const Completion aborted = failed_record(record, ST_ABORTED, WriteBack::not_started, true);
+  check(aborted.chase == CPL_CHASE_RAN && aborted.attempts == 5, "failed record during patterns keeps RAN alone");
+  check(failed_record(record, ST_DMA_ERROR, WriteBack::not_started, false).chase == 0,
+        "failed record before any attempt clears CHASE");
+}
+
+struct ChaseFrame {
+  std::vector<uint8_t> sent;
+  std::vector<uint8_t> input;
+  std::vector<int8_t> channel;
+};
+
+ChaseFrame chase_frame(const std::vector<uint8_t>& frozen, int payload_len, double ebn0, uint64_t seed) {
+  ChaseFrame frame;
+  Rng noise(seed);
+  frame.sent = random_bits(payload_len, noise);
+  const std::vector<uint8_t> coded = encode_codeword(attach_crc(frame.sent, 11, 0x621, 0), frozen);
+  const int length = int(frozen.size());
+  const std::vector<int8_t> received =
+      quantize(bpsk_awgn(coded, ebn0, double(payload_len) / length, noise), 8.0);
+  frame.input.assign(received.begin(), received.end());
+  frame.channel = front_end(received, 10, length, false);
+  return frame;
+}
+
+// the attempt sequence rebuilt from its steps: decode, select and the CRC of each pattern in order
+void test_chase_jobs() {
+  Build build;
+  Descriptor desc;
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
+  const std::vector<uint8_t> records = compile_profile(frozen);
+  const std::vector<int> positions = info_positions(frozen);
+  const uint64_t single = bound_l1(records, 10, 64);
+  const uint64_t list4 = bound_list(records, 10, 64, 4);
+  auto payload_of = [&](const std::vector<uint8_t>& codeword) {
+    std::vector<uint8_t> payload;
+    for (int j = 0; j < 501; ++j) payload.push_back(codeword[positions[j]]);
+    return payload;
+  };
+  auto passes = [&](const std::vector<uint8_t>& codeword) {
+    std::vector<uint8_t> info;
+    for (int position : positions) info.push_back(codeword[position]);
+    return attach_crc(payload_of(codeword), 11, 0x621, 0) == info;
+  };
+
+  // a frame that decodes at L = 1 runs no pattern
+  Descriptor chase = desc;
+  chase.flags = chase_flags(4, 16);
+  const ChaseFrame clean = chase_frame(frozen, 501, 6.0, 3);
+  const DecodeJob plain = decode_job(chase, 0, pack_bits(frozen), clean.input, {}, build);
+  check(plain.record.flags == CPL_CRC_OK && plain.record.chase == 0 && plain.record.attempts == 1 &&
+            plain.passing_pattern == -1 && plain.attempt_bounds == std::vector<uint64_t>({single}) &&
+            plain.output == pack_bits(clean.sent),
+        "chase job whose regular attempt passes runs no pattern");
+
+  // L = 1: pattern k passes after k failing patterns
+  int found_late = 0;
+  int found_none = 0;
+  bool sequence_ok = true;
+  for (uint64_t seed = 1; seed < 3000 && (found_late == 0 || found_none == 0); ++seed) {
+    const ChaseFrame frame = chase_frame(frozen, 501, 2.25, seed);
+    const std::vector<uint8_t> regular = decode_l1(frame.channel, records, 10);
+    if (passes(regular)) continue;
+    const std::vector<int> ranked = chase_rank(frame.channel, 10, 1024, false, 4);
+    int first = -1;
+    for (int j = 0; j < 16 && first < 0; ++j) {
+      if (passes(decode_l1(chase_apply(frame.channel, ranked, j), records, 10))) first = j;
+    }
+    const DecodeJob job = decode_job(chase, 0, pack_bits(frozen), frame.input, {}, build);
+    const int attempts = first < 0 ? 17 : first + 2;
+    const std::vector<uint8_t> chosen =
+        first < 0 ? regular : decode_l1(chase_apply(frame.channel, ranked, first), records, 10);
+    const uint8_t byte = first < 0 ? CPL_CHASE_RAN : uint8_t(CPL_CHASE_RAN | CPL_CHASE_PASSED | first);
+    sequence_ok = sequence_ok && job.record.status == ST_OK && job.record.attempts == attempts &&
+                  job.record.list_used == 1 && job.record.chase == byte && job.passing_pattern == first &&
+                  job.record.flags == (first < 0 ? 0 : CPL_CRC_OK) && job.output == pack_bits(payload_of(chosen)) &&
+                  job.attempt_bounds == std::vector<uint64_t>(attempts, single) && job.bound == attempts * single;
+    if (first > 0) ++found_late;
+    if (first < 0) ++found_none;
+  }
+  check(found_late > 0 && found_none > 0 && sequence_ok,
+        "chase at L = 1: ATTEMPTS, CHASE, CRC_OK, output and bounds of pattern k passing and of none passing");
+
+  // OUT_CODEWORD of a job whose patterns all fail is the regular attempt's codeword
+  Descriptor codeword_out = chase;
+  codeword_out.flags = uint16_t(FLAG_OUT_CODEWORD | chase_flags(4, 2));
+  bool none_codeword = false;
+  for (uint64_t seed = 1; seed < 3000 && !none_codeword; ++seed) {
+    const ChaseFrame frame = chase_frame(frozen, 501, 1.5, seed);
+    const std::vector<uint8_t> regular = decode_l1(frame.channel, records, 10);
+    const DecodeJob job = decode_job(codeword_out, 0, pack_bits(frozen), frame.input, {}, build);
+    if (job.record.chase != CPL_CHASE_RAN) continue;
+    none_codeword = job.record.attempts == 3 && job.output == pack_bits(regular) && job.codeword == regular &&
+                    job.record.flags == 0;
+  }
+  check(none_codeword, "chase with no passing pattern writes the regular codeword");
+
+  // L = 4 and the adaptive order: L = 1, Lmax, then patterns at Lmax
+  Descriptor listed = desc;
+  listed.list_size = 4;
+  listed.flags = chase_flags(3, 8);
+  Descriptor adaptive = listed;
+  adaptive.flags |= FLAG_ADAPTIVE;
+  auto list_pick = [&](const std::vector<int8_t>& channel, bool& ok) {
+    const ListResult list = decode_list(channel, records, 10, 4);
+    for (const auto& codeword : list.codewords) {
+      if (passes(codeword)) {
+        ok = true;
+        return codeword;
+      }
+    }
+    ok = false;
+    return list.codewords[0];
+  };
+  bool list_found = false;
+  bool list_ok = true;
+  bool adaptive_ok = true;
+  for (uint64_t seed = 1; seed < 3000 && !list_found; ++seed) {
+    const ChaseFrame frame = chase_frame(frozen, 501, 1.75, seed);
+    bool regular_ok = false;
+    const std::vector<uint8_t> regular = list_pick(frame.channel, regular_ok);
+    if (regular_ok) continue;
+    const std::vector<int> ranked = chase_rank(frame.channel, 10, 1024, false, 3);
+    int first = -1;
+    std::vector<uint8_t> chosen = regular;
+    for (int j = 0; j < 8 && first < 0; ++j) {
+      bool ok = false;
+      const std::vector<uint8_t> pattern = list_pick(chase_apply(frame.channel, ranked, j), ok);
+      if (ok) {
+        first = j;
+        chosen = pattern;
+      }
+    }
+    const int patterns = first < 0 ? 8 : first + 1;
+    const DecodeJob job = decode_job(listed, 0, pack_bits(frozen), frame.input, {}, build);
+    list_ok = list_ok && job.record.attempts == 1 + patterns && job.record.list_used == 4 &&
+              job.passing_pattern == first && job.output == pack_bits(payload_of(chosen)) &&
+              job.attempt_bounds == std::vector<uint64_t>(1 + patterns, list4);
+    const DecodeJob retry = decode_job(adaptive, 0, pack_bits(frozen), frame.input, {}, build);
+    const bool first_fails = !passes(decode_l1(frame.channel, records, 10));
+    std::vector<uint64_t> bounds = {single, list4};
+    bounds.insert(bounds.end(), patterns, list4);
+    adaptive_ok = adaptive_ok && first_fails && retry.record.attempts == 2 + patterns &&
+                  retry.record.list_used == 4 && retry.record.chase == job.record.chase &&
+                  retry.record.flags == job.record.flags && retry.output == job.output &&
+                  retry.attempt_bounds == bounds;
+    list_found = first > 0;
+  }
+  check(list_found && list_ok, "chase at L = 4: patterns at L after the regular attempt");
+  check(list_found && adaptive_ok, "adaptive chase: L = 1, Lmax, then patterns at Lmax");
+
+  // DR-30: with CHASE_T zero a job is decoded as before, whatever CHASE_P holds
+  bool unchanged = true;
+  for (uint64_t seed = 1; seed < 40; ++seed) {
+    const ChaseFrame frame = chase_frame(frozen, 501, 2.0, seed);
+    for (int list_size : {1, 4}) {
+      Descriptor off = desc;
+      off.list_size = uint8_t(list_size);
+      const DecodeJob reference = decode_job(off, 0, pack_bits(frozen), frame.input, {}, build);
+      off.flags = 0xFC00;
+      const DecodeJob ignored = decode_job(off, 0, pack_bits(frozen), frame.input, {}, build);
+      unchanged = unchanged && ignored.output == reference.output && ignored.record.flags == reference.record.flags &&
+                  ignored.record.attempts == 1 && ignored.record.chase == 0 && ignored.bound == reference.bound &&
+                  ignored.attempt_bounds.size() == 1;
+    }
+  }
+  check(unchanged, "CHASE_T zero leaves the record and output as without Chase");
+}
+
 std::vector<uint8_t> bit_string(const std::string& text) {
   std::vector<uint8_t> bits;
   if (text == "-") return bits;
@@ -900,6 +1220,10 @@ int main(int argc, char** argv) {
   guarded(test_list_invariants, "list invariants");
   guarded(test_list_crc_selection, "list CRC selection");
   guarded(test_list_jobs, "list jobs");
+  guarded(test_chase_rank, "chase rank");
+  guarded(test_chase_patterns, "chase patterns");
+  guarded(test_chase_fields, "chase fields");
+  guarded(test_chase_jobs, "chase jobs");
   test_gf2_cases(argc > 1 ? argv[1] : nullptr);
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -15,6 +15,8 @@ int usage() {
                "usage: model_tool fer N_LOG2 K DESIGN_SNR_DB SCALE FRAMES SEED EBN0_DB [DUMP_PREFIX]\n"
                "       model_tool fer-list N_LOG2 K DESIGN_SNR_DB SCALE FRAMES SEED EBN0_DB LIST CRC_LEN CRC_POLY\n"
                "                           [DUMP_PREFIX]\n"
+               "       model_tool fer-chase N_LOG2 K DESIGN_SNR_DB SCALE FRAMES SEED EBN0_DB LIST CRC_LEN CRC_POLY\n"
+               "                            T P [DUMP_PREFIX]\n"
                "       model_tool fer-point N_LOG2 K DESIGN_SNR_DB SCALE FRAMES SEED CRC_LEN CRC_POLY TARGET_FER\n"
                "                            LOW_DB HIGH_DB\n"
                "       model_tool mask N_LOG2 K DESIGN_SNR_DB\n");
@@ -85,6 +87,79 @@ int fer(int argc, char** argv, bool list) {
   if (received_file) std::fclose(received_file);
   if (codeword_file) std::fclose(codeword_file);
   std::printf("fixed %.3f %d %d\n", ebn0, errors, frames);
+  return 0;
+}
+
+// a regular attempt that fails its CRC has returned a wrong codeword, so the errors without Chase are those of the
+// jobs that ran no pattern plus every job that did
+int fer_chase(int argc, char** argv) {
+  if (argc < 14) return usage();
+  const int n = std::atoi(argv[2]);
+  const int k = std::atoi(argv[3]);
+  const double design = std::atof(argv[4]);
+  const double scale = std::atof(argv[5]);
+  const int frames = std::atoi(argv[6]);
+  const uint64_t seed = std::strtoull(argv[7], nullptr, 0);
+  const double ebn0 = std::atof(argv[8]);
+  const int list_size = std::atoi(argv[9]);
+  const int crc_len = std::atoi(argv[10]);
+  const uint32_t poly = uint32_t(std::strtoul(argv[11], nullptr, 0));
+  const int t = std::atoi(argv[12]);
+  const int p = std::atoi(argv[13]);
+  const std::string prefix = argc > 14 ? argv[14] : "";
+  const int length = 1 << n;
+  if (t < 1 || p < 1 || p > 64) return usage();
+
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, design);
+  const std::vector<uint8_t> mask_bits = pack_bits(frozen);
+  Descriptor desc;
+  desc.n_log2 = n;
+  desc.list_size = list_size;
+  desc.flags = uint16_t(FLAG_OUT_CODEWORD | chase_flags(t, p));
+  desc.k = k;
+  desc.e = length;
+  desc.crc_len = crc_len;
+  desc.crc_poly = poly;
+  if (validate(desc, true, Build()) != ST_OK) return usage();
+
+  Rng rng(seed);
+  FILE* received_file = prefix.empty() ? nullptr : std::fopen((prefix + ".y").c_str(), "wb");
+  FILE* codeword_file = prefix.empty() ? nullptr : std::fopen((prefix + ".cw").c_str(), "wb");
+  if (!prefix.empty()) {
+    FILE* mask_file = std::fopen((prefix + ".mask").c_str(), "wb");
+    if (!received_file || !codeword_file || !mask_file) return 1;
+    std::fwrite(frozen.data(), 1, frozen.size(), mask_file);
+    std::fclose(mask_file);
+  }
+
+  int errors = 0;
+  int plain_errors = 0;
+  int false_ok = 0;
+  int ran = 0;
+  std::vector<float> received_float(length);
+  for (int frame = 0; frame < frames; ++frame) {
+    std::vector<uint8_t> payload(k - crc_len);
+    for (auto& bit : payload) bit = rng.next() & 1;
+    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
+    const std::vector<double> received = bpsk_awgn(codeword, ebn0, double(k - crc_len) / length, rng);
+    const std::vector<int8_t> bytes = quantize(received, scale);
+    const DecodeJob job = decode_job(desc, 0, mask_bits, std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
+    if (job.record.status != ST_OK) return 1;
+    const bool wrong = job.output != pack_bits(codeword);
+    const bool patterns = job.record.chase & CPL_CHASE_RAN;
+    errors += wrong;
+    false_ok += wrong && (job.record.flags & CPL_CRC_OK);
+    plain_errors += patterns || wrong;
+    ran += patterns;
+    if (received_file) {
+      for (int i = 0; i < length; ++i) received_float[i] = float(received[i]);
+      std::fwrite(received_float.data(), sizeof(float), length, received_file);
+      std::fwrite(codeword.data(), 1, length, codeword_file);
+    }
+  }
+  if (received_file) std::fclose(received_file);
+  if (codeword_file) std::fclose(codeword_file);
+  std::printf("fixed %.3f %d %d %d %d %d\n", ebn0, errors, frames, plain_errors, false_ok, ran);
   return 0;
 }
 
@@ -168,6 +243,7 @@ int main(int argc, char** argv) {
   const std::string command = argv[1];
   if (command == "fer") return fer(argc, argv, false);
   if (command == "fer-list") return fer(argc, argv, true);
+  if (command == "fer-chase") return fer_chase(argc, argv);
   if (command == "fer-point") return fer_point(argc, argv);
   if (command == "mask") return mask(argc, argv);
   return usage();

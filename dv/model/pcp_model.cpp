@@ -123,6 +123,35 @@ std::vector<int8_t> combine(const std::vector<int8_t>& channel, const std::vecto
   return sums;
 }
 
+// chase ranking and patterns
+
+std::vector<int> chase_rank(const std::vector<int8_t>& channel, int n, int e, bool puncture, int t) {
+  const int length = 1 << n;
+  if (static_cast<int>(channel.size()) != length) throw std::invalid_argument("chase rank: channel is not N entries");
+  if (e < 0 || e > length || t < 0 || t > e) throw std::invalid_argument("chase rank: T or E out of range");
+  const int first = puncture ? length - e : 0;
+  std::vector<int> positions(e);
+  for (int i = 0; i < e; ++i) positions[i] = first + i;
+  auto key_less = [&](int a, int b) {
+    const int magnitude_a = std::abs(int(channel[a]));
+    const int magnitude_b = std::abs(int(channel[b]));
+    return magnitude_a != magnitude_b ? magnitude_a < magnitude_b : a < b;
+  };
+  std::partial_sort(positions.begin(), positions.begin() + t, positions.end(), key_less);
+  positions.resize(t);
+  return positions;
+}
+
+std::vector<int8_t> chase_apply(const std::vector<int8_t>& channel, const std::vector<int>& ranked, int j) {
+  std::vector<int8_t> pattern = channel;
+  for (size_t b = 0; b < ranked.size(); ++b) {
+    const int hard_bit = channel.at(ranked[b]) < 0 ? 1 : 0;
+    const int flip = (j >> b) & 1;
+    pattern[ranked[b]] = static_cast<int8_t>((hard_bit ^ flip) ? -CHASE_MAGNITUDE : CHASE_MAGNITUDE);
+  }
+  return pattern;
+}
+
 // decoding at L = 1
 
 namespace {
@@ -1005,6 +1034,14 @@ uint64_t get(const std::vector<uint8_t>& bytes, size_t offset, size_t width) {
 
 }  // namespace
 
+int chase_t(const Descriptor& desc) { return (desc.flags >> CHASE_T_SHIFT) & CHASE_T_MASK; }
+
+int chase_p(const Descriptor& desc) { return ((desc.flags >> CHASE_P_SHIFT) & CHASE_P_MASK) + 1; }
+
+uint16_t chase_flags(int t, int p) {
+  return uint16_t(((t & CHASE_T_MASK) << CHASE_T_SHIFT) | (((p - 1) & CHASE_P_MASK) << CHASE_P_SHIFT));
+}
+
 std::vector<uint8_t> pack_descriptor(const Descriptor& desc) {
   std::vector<uint8_t> bytes(64, 0);
   put(bytes, 0x00, desc.tag, 4);
@@ -1051,7 +1088,7 @@ std::vector<uint8_t> pack_completion(const Completion& record) {
   put(bytes, 0x06, record.flags, 1);
   put(bytes, 0x07, record.list_used, 1);
   put(bytes, 0x08, record.attempts, 1);
-  put(bytes, 0x09, record.reserved_09, 1);
+  put(bytes, 0x09, record.chase, 1);
   put(bytes, 0x0A, record.ring_index, 2);
   put(bytes, 0x0C, record.cycles, 4);
   put(bytes, 0x10, record.select_cycles, 4);
@@ -1066,11 +1103,11 @@ Completion unpack_completion(const std::vector<uint8_t>& bytes) {
   record.flags = uint8_t(get(bytes, 0x06, 1));
   record.list_used = uint8_t(get(bytes, 0x07, 1));
   record.attempts = uint8_t(get(bytes, 0x08, 1));
-  record.reserved_09 = uint8_t(get(bytes, 0x09, 1));
+  record.chase = uint8_t(get(bytes, 0x09, 1));
   record.ring_index = uint16_t(get(bytes, 0x0A, 2));
   record.cycles = uint32_t(get(bytes, 0x0C, 4));
   record.select_cycles = uint32_t(get(bytes, 0x10, 4));
-  record.reserved_zero = record.reserved_09 == 0;
+  record.reserved_zero = true;
   for (size_t i = 0x14; i < 0x20; ++i) record.reserved_zero = record.reserved_zero && bytes[i] == 0;
   return record;
 }
@@ -1096,6 +1133,10 @@ uint8_t validate(const Descriptor& desc, bool decode, const Build& build) {
     if (adaptive && (desc.crc_len == 0 || list_size == 1)) invalid = true;
     if (desc.flags & ~FLAGS_DEC_VALID) invalid = true;
     if (!build.list_en && (list_size > 1 || adaptive)) unsupported = true;
+    const int t = chase_t(desc);
+    if (t > 0) {
+      if (t > CHASE_T_MAX || desc.crc_len == 0 || chase_p(desc) > (1 << t) || t > desc.e) invalid = true;
+    }
     if (!build.combine_en && (desc.flags & FLAG_COMBINE)) unsupported = true;
   } else {
     if (desc.flags & ~FLAGS_ENC_VALID) invalid = true;
@@ -1167,32 +1208,63 @@ DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
     return pass;
   };
 
-  const bool adaptive = desc.flags & FLAG_ADAPTIVE;
-  bool crc_ok = false;
-  job.record.attempts = 0;
-  if (desc.list_size == 1 || adaptive) {
-    job.codeword = decode_l1(channel, job.records, n);
-    job.bound = bound_l1(job.records, n, build.lanes);
-    crc_ok = crc_passes(job.codeword);
-    job.record.list_used = 1;
-    job.record.attempts = 1;
-  }
+  struct Attempt {
+    std::vector<uint8_t> codeword;
+    bool crc_ok = false;
+  };
+  const uint64_t bound_single = bound_l1(job.records, n, build.lanes);
+  const uint64_t bound_lists = desc.list_size > 1 ? bound_list(job.records, n, build.lanes, desc.list_size) : 0;
+  auto attempt = [&](const std::vector<int8_t>& llrs, int list_size) {
+    Attempt result;
+    if (list_size == 1) {
+      result.codeword = decode_l1(llrs, job.records, n);
+      result.crc_ok = crc_passes(result.codeword);
+      job.attempt_bounds.push_back(bound_single);
+    } else {
+      const ListResult list = decode_list(llrs, job.records, n, list_size);
+      size_t chosen = 0;
+      for (size_t rank = 0; rank < list.codewords.size() && !result.crc_ok; ++rank) {
+        if (crc_passes(list.codewords[rank])) {
+          chosen = rank;
+          result.crc_ok = true;
+        }
+      }
+      result.codeword = list.codewords[chosen];
+      job.attempt_bounds.push_back(bound_lists);
+    }
+    job.record.attempts += 1;
+    job.record.list_used = uint8_t(list_size);
+    return result;
+  };
 
-  if (desc.list_size > 1 && (!adaptive || !crc_ok)) {
-    const ListResult list = decode_list(channel, job.records, n, desc.list_size);
-    size_t chosen = 0;
-    crc_ok = false;
-    for (size_t rank = 0; rank < list.codewords.size() && !crc_ok; ++rank) {
-      if (crc_passes(list.codewords[rank])) {
-        chosen = rank;
-        crc_ok = true;
+  // regular attempts
+  const bool adaptive = desc.flags & FLAG_ADAPTIVE;
+  job.record.attempts = 0;
+  Attempt regular = attempt(channel, adaptive ? 1 : desc.list_size);
+  if (adaptive && !regular.crc_ok) regular = attempt(channel, desc.list_size);
+  Attempt result = regular;
+
+  // patterns at the list size of the last regular attempt
+  const int t = chase_t(desc);
+  if (t > 0 && !regular.crc_ok) {
+    const int list_used = job.record.list_used;
+    const std::vector<int> ranked = chase_rank(channel, n, desc.e, desc.flags & FLAG_PUNCTURE, t);
+    job.record.chase = CPL_CHASE_RAN;
+    for (int j = 0; j < chase_p(desc); ++j) {
+      Attempt pattern = attempt(chase_apply(channel, ranked, j), list_used);
+      if (pattern.crc_ok) {
+        result = pattern;
+        job.passing_pattern = j;
+        job.record.chase = uint8_t(CPL_CHASE_RAN | CPL_CHASE_PASSED | j);
+        break;
       }
     }
-    job.codeword = list.codewords[chosen];
-    job.bound += bound_list(job.records, n, build.lanes, desc.list_size);
-    job.record.list_used = desc.list_size;
-    job.record.attempts += 1;
   }
+
+  const bool crc_ok = result.crc_ok;
+  job.codeword = result.codeword;
+  job.bound = 0;
+  for (uint64_t bound : job.attempt_bounds) job.bound += bound;
 
   job.writes_output = true;
   job.output = (desc.flags & FLAG_OUT_CODEWORD) ? pack_bits(job.codeword) : pack_bits(payload_of(job.codeword));
@@ -1231,9 +1303,11 @@ Completion failed_record(const Completion& ok, uint8_t status, WriteBack write_b
   record.flags = write_back == WriteBack::completed ? CPL_COMB_WRITTEN
                  : write_back == WriteBack::failed  ? CPL_COMB_UNDEFINED
                                                     : 0;
+  record.chase &= CPL_CHASE_RAN;
   if (!decoded) {
     record.list_used = 0;
     record.attempts = 0;
+    record.chase = 0;
   }
   record.cycles = 0;
   record.select_cycles = 0;

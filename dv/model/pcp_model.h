@@ -45,8 +45,20 @@ enum RecordFlag : uint8_t {
   CPL_COMB_WRITTEN = 1u << 2
 };
 
-constexpr uint16_t FLAGS_DEC_VALID = 0x007F;
+constexpr uint16_t FLAGS_DEC_VALID = 0xFFFF;
 constexpr uint16_t FLAGS_ENC_VALID = 0x0038;
+
+// chase fields of the descriptor flags and the record byte 0x09
+constexpr int CHASE_T_SHIFT = 7;
+constexpr uint16_t CHASE_T_MASK = 0x7;
+constexpr int CHASE_P_SHIFT = 10;
+constexpr uint16_t CHASE_P_MASK = 0x3F;
+constexpr int CHASE_T_MAX = 6;
+constexpr int CHASE_MAGNITUDE = 31;
+constexpr int ATTEMPTS_MAX = 66;
+constexpr uint8_t CPL_CHASE_RAN = 1u << 7;
+constexpr uint8_t CPL_CHASE_PASSED = 1u << 6;
+constexpr uint8_t CPL_CHASE_PATTERN_MASK = 0x3F;
 
 // code conventions
 std::vector<uint8_t> polar_transform(const std::vector<uint8_t>& u);
@@ -65,6 +77,10 @@ int g_sum(int a, int b, int beta);
 
 std::vector<int8_t> front_end(const std::vector<int8_t>& input, int n, int e, bool puncture);
 std::vector<int8_t> combine(const std::vector<int8_t>& channel, const std::vector<int8_t>& stored);
+
+// chase post-processing; n is log2 N as in front_end, and channel holds the N entries of the channel buffer
+std::vector<int> chase_rank(const std::vector<int8_t>& channel, int n, int e, bool puncture, int t);
+std::vector<int8_t> chase_apply(const std::vector<int8_t>& channel, const std::vector<int>& ranked, int j);
 
 // decoding at L = 1 on the compiled schedule
 std::vector<uint8_t> decode_l1(const std::vector<int8_t>& channel, const std::vector<uint8_t>& records, int n);
@@ -146,6 +162,11 @@ struct Descriptor {
   uint64_t comb_addr = 0;
 };
 
+// T of 0 to 7 and P of 1 to 64 as the flags encode them
+int chase_t(const Descriptor& desc);
+int chase_p(const Descriptor& desc);
+uint16_t chase_flags(int t, int p);
+
 std::vector<uint8_t> pack_descriptor(const Descriptor& desc);
 Descriptor unpack_descriptor(const std::vector<uint8_t>& bytes);
 
@@ -156,7 +177,7 @@ struct Completion {
   uint8_t flags = 0;
   uint8_t list_used = 0;
   uint8_t attempts = 0;
-  uint8_t reserved_09 = 0;
+  uint8_t chase = 0;
   uint16_t ring_index = 0;
   uint32_t cycles = 0;
   uint32_t select_cycles = 0;
@@ -195,6 +216,8 @@ struct DecodeJob {
   std::vector<uint8_t> codeword;
   std::vector<uint8_t> records;
   uint64_t bound = 0;
+  std::vector<uint64_t> attempt_bounds;
+  int passing_pattern = -1;
 };
 
 struct EncodeJob {
@@ -215,7 +238,7 @@ EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
 enum class WriteBack : uint8_t { not_started, failed, completed };
 
 // record of a job that ends with a status other than OK; the decode attempts count only when
-// they ran before the failure
+// they ran before the failure, and of the chase byte only RAN is kept
 Completion failed_record(const Completion& ok, uint8_t status, WriteBack write_back, bool decoded);
 
 // completion ring: the responses of the record writes in flight, in write order

@@ -1,11 +1,11 @@
 MODEL_DIR      := dv/model
 MODEL_BUILD    := $(BUILD)/model
 MODEL_CXX      ?= g++
-MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -Idv/common
 MODEL_PYTHON   ?= python3
 MODEL_SOURCES  := $(MODEL_DIR)/pcp_model.cpp $(MODEL_DIR)/pcp_model.h
 
-$(MODEL_BUILD)/model_test: $(MODEL_DIR)/model_test.cpp $(MODEL_SOURCES)
+$(MODEL_BUILD)/model_test: $(MODEL_DIR)/model_test.cpp $(MODEL_SOURCES) dv/common/rings.h
 	@mkdir -p $(@D)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $< $(MODEL_DIR)/pcp_model.cpp
 
@@ -20,9 +20,14 @@ test-model: $(MODEL_BUILD)/model_test
 	-$(MODEL_PYTHON) $(MODEL_DIR)/gf2_reference.py cases $(MODEL_BUILD)/gf2_cases.txt 1
 	$(MODEL_BUILD)/model_test $(MODEL_BUILD)/gf2_cases.txt
 
-# outside make test: about 50 minutes
+ACCURACY_FRAMES ?= 10000
+ACCURACY_ROWS   ?= all
+
+# outside make test: about 11 minutes for the rows without Chase and 85 more for the Chase rows
+# (ACCURACY_ROWS=plain or chase runs one part)
 accuracy: $(MODEL_BUILD)/model_tool
-	$(MODEL_PYTHON) $(MODEL_DIR)/accuracy.py $(MODEL_BUILD)/model_tool $(MODEL_BUILD)/accuracy
+	$(MODEL_PYTHON) $(MODEL_DIR)/accuracy.py $(MODEL_BUILD)/model_tool $(MODEL_BUILD)/accuracy $(ACCURACY_FRAMES) \
+	  $(ACCURACY_ROWS)
 
 # outside make test: the Eb/N0 of the adaptive performance run, FER 1e-2 at L = 1 with its CRC (about 35 seconds)
 .PHONY: adaptive-ebn0
