@@ -5,11 +5,15 @@ module pcp_dma_wr_props
   import pcp_pkg::*;
   import pcp_dma_pkg::*;
 #(
-  localparam int unsigned CLIENTS = WR_CLIENTS,
-  localparam int unsigned BEATS_W = XFER_LEN_W - BEAT_OFF_W + 1,
-  localparam int unsigned QUEUE   = WR_OUTSTANDING,
-  localparam int unsigned QPTR_W  = $clog2(QUEUE),
-  localparam int unsigned COUNT_W = $clog2(QUEUE + 1) + 1
+  parameter  int unsigned OPEN_MAX    = WR_OPEN_MAX,
+  parameter  int unsigned OUTSTANDING = WR_OUTSTANDING,
+  localparam int unsigned CLIENTS     = WR_CLIENTS,
+  localparam int unsigned BEATS_W     = XFER_LEN_W - BEAT_OFF_W + 1,
+  localparam int unsigned QUEUE       = OUTSTANDING,
+  localparam int unsigned QPTR_W      = $clog2(QUEUE),
+  localparam int unsigned COUNT_W     = $clog2(QUEUE + 1) + 1,
+  localparam int unsigned SLOT_W      = $clog2(OPEN_MAX),
+  localparam int unsigned OPEN_W      = $clog2(OPEN_MAX + 1)
 ) (
   input  logic                        clk_i,
   input  logic                        rst_ni,
@@ -51,7 +55,12 @@ module pcp_dma_wr_props
   logic                       bready;
   logic                       idle;
 
-  pcp_dma_wr u_wr (
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  pcp_dma_wr #(
+    .OPEN_MAX    (OPEN_MAX),
+    .OUTSTANDING (OUTSTANDING)
+  ) u_wr (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .req_valid_i     (req_valid_i),
@@ -184,22 +193,22 @@ module pcp_dma_wr_props
   // per client: beats owed, fetches, transfers and the transfer of each issued burst
   logic [CLIENTS-1:0][BEATS_W-1:0] beats_left_q;
   logic [CLIENTS-1:0]              pending_q;
-  logic [CLIENTS-1:0][WR_OPEN_W-1:0] open_q;
-  wr_slot_t [CLIENTS-1:0]          head_q;
+  logic [CLIENTS-1:0][OPEN_W-1:0]  open_q;
+  slot_t [CLIENTS-1:0]             head_q;
   logic [CLIENTS-1:0]              grant;
   logic [CLIENTS-1:0]              tag_open;
   logic [CLIENTS-1:0]              head_answered;
   logic [CLIENTS-1:0][COUNT_W-1:0] tag_count;
-  wr_slot_t [CLIENTS-1:0]          queued_slot;
-  wr_slot_t                        grant_tag;
-  wr_slot_t                        grant_tag_q;
+  slot_t [CLIENTS-1:0]             queued_slot;
+  slot_t                           grant_tag;
+  slot_t                           grant_tag_q;
 
   for (genvar c = 0; c < int'(CLIENTS); c++) begin : g_client
-    wr_slot_t [QUEUE-1:0]             tags_q;
+    slot_t [QUEUE-1:0]                tags_q;
     logic [QPTR_W-1:0]                tag_head_q;
     logic [QPTR_W-1:0]                tag_tail_q;
     logic [COUNT_W-1:0]               tag_count_q;
-    logic [WR_OPEN_MAX-1:0][COUNT_W-1:0] slot_out_q;
+    logic [OPEN_MAX-1:0][COUNT_W-1:0] slot_out_q;
     logic                             issue;
     logic                             answer;
     logic [BEATS_W-1:0]               req_beats;
@@ -211,7 +220,7 @@ module pcp_dma_wr_props
     // the transfer slot of a granted burst, as the channel queued it
     assign grant[c]    = u_wr.grant_issue && (u_wr.aw_index == WR_CLIENT_W'(c));
     assign queued_slot[c] = u_wr.g_client[c].g_present.u_ch.queued.slot;
-    assign tag_open[c]    = ({1'b0, wr_slot_t'(queued_slot[c] - head_q[c])} < open_q[c]);
+    assign tag_open[c]    = ({1'b0, slot_t'(queued_slot[c] - head_q[c])} < open_q[c]);
 
     assign head_answered[c] = (slot_out_q[head_q[c]] == '0);
     assign tag_count[c]     = tag_count_q;
@@ -240,7 +249,7 @@ module pcp_dma_wr_props
           pending_q[c] <= 1'b0;
         end
 
-        open_q[c] <= open_q[c] + WR_OPEN_W'(start[c]) - WR_OPEN_W'(done_fire[c]);
+        open_q[c] <= open_q[c] + OPEN_W'(start[c]) - OPEN_W'(done_fire[c]);
         if (done_fire[c]) begin
           head_q[c] <= head_q[c] + 1'b1;
         end
@@ -253,9 +262,9 @@ module pcp_dma_wr_props
           tag_head_q <= tag_head_q + 1'b1;
         end
         tag_count_q <= tag_count_q + COUNT_W'(issue) - COUNT_W'(answer);
-        for (int t = 0; t < int'(WR_OPEN_MAX); t++) begin
-          slot_out_q[t] <= slot_out_q[t] + COUNT_W'(issue && (grant_tag_q == wr_slot_t'(t))) -
-                           COUNT_W'(answer && (tags_q[tag_head_q] == wr_slot_t'(t)));
+        for (int t = 0; t < int'(OPEN_MAX); t++) begin
+          slot_out_q[t] <= slot_out_q[t] + COUNT_W'(issue && (grant_tag_q == slot_t'(t))) -
+                           COUNT_W'(answer && (tags_q[tag_head_q] == slot_t'(t)));
         end
       end
     end
@@ -338,10 +347,10 @@ module pcp_dma_wr_props
     assign entry_owed  = !entry_valid_i[c] || pending_q[c];
 
     // transfers open, and done reports after every response of their transfer
-    assign open_range    = (open_q[c] <= WR_OPEN_W'(WR_OPEN_MAX));
+    assign open_range    = (open_q[c] <= OPEN_W'(OPEN_MAX));
     assign done_open     = !done_valid_o[c] || (open_q[c] != '0);
     assign done_answered = !done_valid_o[c] || head_answered[c];
-    assign done_input    = !done_valid_o[c] || !(beat_open_o[c] && (open_q[c] == WR_OPEN_W'(1)));
+    assign done_input    = !done_valid_o[c] || !(beat_open_o[c] && (open_q[c] == OPEN_W'(1)));
     assign issue_open    = !grant[c] || tag_open[c];
 
 `ifdef FORMAL
@@ -372,16 +381,36 @@ module pcp_dma_wr_props
       entry_valid_i[c] |-> pending_q[c]);
 
     open_limit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      open_q[c] <= WR_OPEN_W'(WR_OPEN_MAX));
+      open_q[c] <= OPEN_W'(OPEN_MAX));
     done_open_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_o[c] |-> (open_q[c] != '0));
     done_answered_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_valid_o[c] |-> head_answered[c]);
     done_input_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      done_valid_o[c] |-> !(beat_open_o[c] && (open_q[c] == WR_OPEN_W'(1))));
+      done_valid_o[c] |-> !(beat_open_o[c] && (open_q[c] == OPEN_W'(1))));
     issue_open_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant[c] |-> tag_open[c]);
 `endif
+  end
+
+  // each limit reached and holding back a burst or a request for a second cycle
+  logic burst_held;
+  logic burst_held_q;
+  logic open_held;
+  logic open_held_q;
+
+  assign burst_held = (outstanding_q == COUNT_W'(OUTSTANDING)) &&
+                      ((u_wr.burst_valid & ~u_wr.burst_drop) != '0);
+  assign open_held  = req_valid_i[WR_CPL] && (open_q[WR_CPL] == OPEN_W'(OPEN_MAX));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_held_q <= 1'b0;
+      open_held_q  <= 1'b0;
+    end else begin
+      burst_held_q <= burst_held;
+      open_held_q  <= open_held;
+    end
   end
 
   // the memory: one entry at a time from the read engine, and responses only to written bursts
@@ -401,7 +430,7 @@ module pcp_dma_wr_props
   assign w_owned      = !wvalid_o || (w_count_q != '0);
   assign w_last_beat  = !wvalid_o || (wlast == (w_index_q == w_head.len));
   assign w_room       = !aw_new || (w_count_q < COUNT_W'(QUEUE));
-  assign limit        = (outstanding_q <= COUNT_W'(WR_OUTSTANDING));
+  assign limit        = (outstanding_q <= COUNT_W'(OUTSTANDING));
   assign comb_covered = comb_busy_o || ((open_q[WR_COMB] == '0) && (tag_count[WR_COMB] == '0));
 
 `ifdef FORMAL
@@ -421,13 +450,12 @@ module pcp_dma_wr_props
   both_issued_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     aw_new && (tag_count[WR_CPL] != '0) && (tag_count[WR_COMB] != '0));
   interleaved_done_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    done_fire[WR_COMB] && (tag_count[WR_CPL] != '0) && (open_q[WR_COMB] > WR_OPEN_W'(1)));
+    done_fire[WR_COMB] && (tag_count[WR_CPL] != '0) && (open_q[WR_COMB] > OPEN_W'(1)));
   error_done_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     done_fire[WR_CPL] && (done_status_o[WR_CPL] == ST_DMA_ERROR));
-  eight_outstanding_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    outstanding_q == COUNT_W'(WR_OUTSTANDING));
-  four_open_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    open_q[WR_CPL] == WR_OPEN_W'(WR_OPEN_MAX));
+  burst_limit_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_held && burst_held_q);
+  open_limit_c : cover property (@(posedge clk_i) disable iff (!rst_ni) open_held && open_held_q);
 `else
   one_entry_m : assume property (@(posedge clk_i) disable iff (!rst_ni) one_entry);
   b_owed_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -440,7 +468,7 @@ module pcp_dma_wr_props
   w_room_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_new |-> (w_count_q < COUNT_W'(QUEUE)));
   burst_limit_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    outstanding_q <= COUNT_W'(WR_OUTSTANDING));
+    outstanding_q <= COUNT_W'(OUTSTANDING));
   comb_busy_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((open_q[WR_COMB] != '0) || (tag_count[WR_COMB] != '0)) |-> comb_busy_o);
 `endif

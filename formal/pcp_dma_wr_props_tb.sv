@@ -172,7 +172,7 @@ module pcp_dma_wr_props_tb;
         bursts       += int'(u_props.aw_new);
         shared_issue += int'(u_props.aw_new && (u_props.tag_count[WR_CPL] != '0) &&
                              (u_props.tag_count[WR_COMB] != '0));
-        four_open    += int'(u_props.open_q[WR_COMB] == WR_OPEN_W'(WR_OPEN_MAX));
+        four_open    += int'(int'(u_props.open_q[WR_COMB]) == int'(WR_OPEN_MAX));
         full_limit   += int'(int'(u_props.outstanding_q) == int'(WR_OUTSTANDING));
       end
       @(posedge clk);

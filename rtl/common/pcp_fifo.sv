@@ -27,8 +27,18 @@ module pcp_fifo #(
 
   assign in_ready_o  = (count_q != CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
+
+  // the read compares the pointer with each entry in turn, so that no index can pass the end of a
+  // depth that is not a power of two
+  always_comb begin
+    out_data_o = mem_q[0];
+    for (int i = 1; i < int'(DEPTH); i++) begin
+      if (rd_ptr_q == PTR_W'(i)) begin
+        out_data_o = mem_q[i];
+      end
+    end
+  end
 
   assign push = in_valid_i && in_ready_o;
   assign pop  = out_valid_o && out_ready_i;

@@ -3,7 +3,10 @@
 module pcp_dma
   import pcp_pkg::*;
   import pcp_dma_pkg::*;
-(
+#(
+  parameter int unsigned WR_OPEN_LIMIT = WR_OPEN_MAX,
+  parameter int unsigned WR_BURST_LIMIT = WR_OUTSTANDING
+) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
 
@@ -111,7 +114,10 @@ module pcp_dma
     .idle_o            (rd_idle)
   );
 
-  pcp_dma_wr u_wr (
+  pcp_dma_wr #(
+    .OPEN_MAX    (WR_OPEN_LIMIT),
+    .OUTSTANDING (WR_BURST_LIMIT)
+  ) u_wr (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .req_valid_i     (wr_req_valid_i),

@@ -9,7 +9,6 @@ package pcp_dma_pkg;
   localparam int unsigned SG_OWNERS = RD_CLIENTS + WR_CLIENTS;
   localparam int unsigned SG_OWNER_W = $clog2(SG_OWNERS);
   localparam int unsigned RD_CNT_W = $clog2(RD_OUTSTANDING + 1);
-  localparam int unsigned WR_CNT_W = $clog2(WR_OUTSTANDING + 1);
   localparam int unsigned WR_CLIENT_W = $clog2(WR_CLIENTS);
 
   // buffer depths in beats, powers of two of at least one full burst. The larger buffers map to
@@ -25,11 +24,8 @@ package pcp_dma_pkg;
   // bursts granted and not yet fully read by a read client
   localparam int unsigned RD_BURST_QUEUE = 16;
 
-  // write transfers open per client, and bursts of one transfer formed and not yet finished
+  // write transfers open per client
   localparam int unsigned WR_OPEN_MAX = 4;
-  localparam int unsigned WR_SLOT_W = $clog2(WR_OPEN_MAX);
-  localparam int unsigned WR_OPEN_W = $clog2(WR_OPEN_MAX + 1);
-  localparam int unsigned WR_XFER_BURSTS_W = $clog2(WR_BURST_QUEUE + WR_OUTSTANDING + 1);
 
   typedef logic [BEAT_OFF_W-1:0] beat_off_t;
   typedef logic [BURST_LEN_W-1:0] burst_len_t;
@@ -73,14 +69,6 @@ package pcp_dma_pkg;
     addr_t               addr;
     burst_len_t          len;
   } axi_addr_t;
-
-  typedef logic [WR_SLOT_W-1:0] wr_slot_t;
-
-  // write burst queued in a client with the transfer it belongs to
-  typedef struct packed {
-    wr_addr_t burst;
-    wr_slot_t slot;
-  } wr_queued_t;
 
   // write burst in address order, for the data channel
   typedef struct packed {

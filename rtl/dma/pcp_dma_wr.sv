@@ -3,7 +3,10 @@
 module pcp_dma_wr
   import pcp_pkg::*;
   import pcp_dma_pkg::*;
-(
+#(
+  parameter int unsigned OPEN_MAX = WR_OPEN_MAX,
+  parameter int unsigned OUTSTANDING = WR_OUTSTANDING
+) (
   input  logic                                 clk_i,
   input  logic                                 rst_ni,
 
@@ -48,6 +51,7 @@ module pcp_dma_wr
 
   localparam int unsigned ORDER_DEPTH = 16;
   localparam int unsigned AW_QUEUE_DEPTH = 2;
+  localparam int unsigned CNT_W = $clog2(OUTSTANDING + 1);
 
   logic      [WR_CLIENTS-1:0] burst_valid;
   wr_addr_t  [WR_CLIENTS-1:0] burst;
@@ -69,11 +73,11 @@ module pcp_dma_wr
   logic [$clog2(AW_QUEUE_DEPTH+1)-1:0] aw_count;
   logic                       grant_issue;
 
-  logic [WR_CNT_W-1:0]        outstanding_q;
-  logic [WR_CNT_W-1:0]        w_waiting_q;
+  logic [CNT_W-1:0]           outstanding_q;
+  logic [CNT_W-1:0]           w_waiting_q;
   logic                       w_hold;
   logic                       w_start;
-  logic [WR_CLIENTS-1:0][WR_CNT_W-1:0] client_count_q;
+  logic [WR_CLIENTS-1:0][CNT_W-1:0] client_count_q;
 
   logic                       order_ready;
   logic                       order_valid;
@@ -117,7 +121,9 @@ module pcp_dma_wr
                                burst_grant[c], data_ready[c], resp_valid[c], resp_err[c]};
     end else begin : g_present
       pcp_dma_wr_ch #(
-        .BUF_DEPTH((c == int'(WR_CPL)) ? WR_BUF_DEPTH_SMALL : WR_BUF_DEPTH)
+        .BUF_DEPTH   ((c == int'(WR_CPL)) ? WR_BUF_DEPTH_SMALL : WR_BUF_DEPTH),
+        .OPEN_MAX    (OPEN_MAX),
+        .OUTSTANDING (OUTSTANDING)
       ) u_ch (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -152,7 +158,7 @@ module pcp_dma_wr
 
   // address arbitration, where a dropped burst takes no address slot
   // the grant waits on the address queue's own count and never on the port's ready
-  assign aw_room = aw_space && (outstanding_q < WR_CNT_W'(WR_OUTSTANDING));
+  assign aw_room = aw_space && (outstanding_q < CNT_W'(OUTSTANDING));
   assign aw_req  = burst_valid & (burst_drop | {WR_CLIENTS{aw_room}}) & {WR_CLIENTS{order_ready}};
 
   pcp_dma_rr #(
@@ -210,7 +216,7 @@ module pcp_dma_wr
   // a burst's data waits while its address is the second entry of the address queue, because
   // every W beat must follow its AW on the port
   assign w_hold = (aw_count == ($bits(aw_count))'(AW_QUEUE_DEPTH)) &&
-                  (w_waiting_q == WR_CNT_W'(1)) && (w_index_q == '0);
+                  (w_waiting_q == CNT_W'(1)) && (w_index_q == '0);
   assign w_free = !wvalid_q || m_axi_wready_i;
   assign w_step = order_valid && data_valid[order.client] && (order.drop || (w_free && !w_hold));
   assign w_start = w_step && !order.drop && (w_index_q == '0);
@@ -284,12 +290,12 @@ module pcp_dma_wr
       w_waiting_q    <= '0;
       client_count_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + WR_CNT_W'(grant_issue) - WR_CNT_W'(b_valid_q && b_known);
-      w_waiting_q   <= w_waiting_q + WR_CNT_W'(grant_issue) - WR_CNT_W'(w_start);
+      outstanding_q <= outstanding_q + CNT_W'(grant_issue) - CNT_W'(b_valid_q && b_known);
+      w_waiting_q   <= w_waiting_q + CNT_W'(grant_issue) - CNT_W'(w_start);
       for (int c = 0; c < int'(WR_CLIENTS); c++) begin
         client_count_q[c] <= client_count_q[c] +
-                             WR_CNT_W'(grant_issue && (aw_index == WR_CLIENT_W'(c))) -
-                             WR_CNT_W'(resp_valid[c]);
+                             CNT_W'(grant_issue && (aw_index == WR_CLIENT_W'(c))) -
+                             CNT_W'(resp_valid[c]);
       end
     end
   end
@@ -335,7 +341,7 @@ module pcp_dma_wr
   end
 
   // every outstanding burst belongs to one client
-  logic [WR_CNT_W-1:0] issued;
+  logic [CNT_W-1:0] issued;
 
   always_comb begin
     issued = '0;
@@ -364,7 +370,7 @@ module pcp_dma_wr
   `PCP_ASSERT(aw_aligned_a, m_axi_awvalid_o |-> (m_axi_awaddr_o[BEAT_OFF_W-1:0] == '0), clk_i,
               rst_ni)
   `PCP_ASSERT(w_waiting_range_a, w_waiting_q <= outstanding_q, clk_i, rst_ni)
-  `PCP_ASSERT(outstanding_range_a, outstanding_q <= WR_CNT_W'(WR_OUTSTANDING), clk_i, rst_ni)
+  `PCP_ASSERT(outstanding_range_a, outstanding_q <= CNT_W'(OUTSTANDING), clk_i, rst_ni)
   `PCP_ASSERT(b_id_known_a, b_valid_q |-> b_known, clk_i, rst_ni)
   `PCP_ASSERT(w_strb_a, m_axi_wvalid_o |-> (m_axi_wstrb_o != '0), clk_i, rst_ni)
   `PCP_ASSERT(w_order_a, w_step |-> data_valid[order.client], clk_i, rst_ni)

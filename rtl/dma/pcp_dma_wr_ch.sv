@@ -4,7 +4,9 @@ module pcp_dma_wr_ch
   import pcp_pkg::*;
   import pcp_dma_pkg::*;
 #(
-  parameter int unsigned BUF_DEPTH = WR_BUF_DEPTH
+  parameter int unsigned BUF_DEPTH = WR_BUF_DEPTH,
+  parameter int unsigned OPEN_MAX = WR_OPEN_MAX,
+  parameter int unsigned OUTSTANDING = WR_OUTSTANDING
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
@@ -51,16 +53,32 @@ module pcp_dma_wr_ch
   localparam int unsigned RING_W = $clog2(ACC_BYTES);
   localparam int unsigned COMPLETE_W = $clog2(WR_BURST_QUEUE + 1);
 
-  localparam int unsigned ISSUED_W = $clog2(WR_OUTSTANDING + 1);
+  // transfer slots, a power of two so that the ring indices wrap at the last slot
+  localparam int unsigned SLOT_W = $clog2(OPEN_MAX);
+  localparam int unsigned OPEN_W = $clog2(OPEN_MAX + 1);
+  localparam int unsigned XFER_BURSTS_W = $clog2(WR_BURST_QUEUE + OUTSTANDING + 1);
+  localparam int unsigned ISSUED_W = $clog2(OUTSTANDING + 1);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+
+  // write burst queued with the transfer it belongs to
+  typedef struct packed {
+    wr_addr_t burst;
+    slot_t    slot;
+  } queued_t;
+
+  if (OPEN_MAX != (1 << SLOT_W)) begin : g_open_check
+    $error("OPEN_MAX must be a power of two");
+  end
 
   // transfers open, oldest at the head, and the one taking client beats
-  wr_slot_t     head_q;
-  wr_slot_t     tail_q;
-  logic [WR_OPEN_W-1:0] open_q;
+  slot_t        head_q;
+  slot_t        tail_q;
+  logic [OPEN_W-1:0] open_q;
   logic         input_q;
-  wr_slot_t     input_slot_q;
-  status_e [WR_OPEN_MAX-1:0] slot_status_q;
-  logic [WR_OPEN_MAX-1:0][WR_XFER_BURSTS_W-1:0] slot_bursts_q;
+  slot_t        input_slot_q;
+  status_e [OPEN_MAX-1:0] slot_status_q;
+  logic [OPEN_MAX-1:0][XFER_BURSTS_W-1:0] slot_bursts_q;
 
   logic         start;
   logic         stopped;
@@ -68,12 +86,12 @@ module pcp_dma_wr_ch
   logic         done_fire;
   logic         head_busy;
 
-  wr_queued_t   queued;
+  queued_t      queued;
   logic         grant_drop;
   logic         grant_issue;
   logic         issued_ready;
   logic         issued_valid;
-  wr_slot_t     issued_slot;
+  slot_t        issued_slot;
   logic [ISSUED_W-1:0] issued_count;
 
   logic         piece_valid;
@@ -137,7 +155,7 @@ module pcp_dma_wr_ch
 
   // transfer state, with no request taken while the reset is held
   assign start       = req_valid_i && req_ready_o;
-  assign req_ready_o = rst_ni && !input_q && (open_q != WR_OPEN_W'(WR_OPEN_MAX));
+  assign req_ready_o = rst_ni && !input_q && (open_q != OPEN_W'(OPEN_MAX));
   assign stopped     = input_q && (slot_status_q[input_slot_q] != ST_OK);
   assign input_end   = input_q && walker_idle && split_idle && !shape_valid && !dest_valid_q &&
                        last_taken_q;
@@ -167,32 +185,32 @@ module pcp_dma_wr_ch
       if (done_fire) begin
         head_q <= head_q + 1'b1;
       end
-      open_q <= open_q + WR_OPEN_W'(start) - WR_OPEN_W'(done_fire);
+      open_q <= open_q + OPEN_W'(start) - OPEN_W'(done_fire);
     end
   end
 
   // status and bursts not yet ended, per open transfer
-  for (genvar t = 0; t < int'(WR_OPEN_MAX); t++) begin : g_slot
+  for (genvar t = 0; t < int'(OPEN_MAX); t++) begin : g_slot
     logic input_hit;
     logic resp_hit;
     logic drop_hit;
     logic formed;
 
-    assign input_hit = input_q && (input_slot_q == wr_slot_t'(t));
-    assign resp_hit  = resp_valid_i && (issued_slot == wr_slot_t'(t));
+    assign input_hit = input_q && (input_slot_q == slot_t'(t));
+    assign resp_hit  = resp_valid_i && (issued_slot == slot_t'(t));
     assign formed    = split_ready && input_hit;
-    assign drop_hit  = grant_drop && (queued.slot == wr_slot_t'(t));
+    assign drop_hit  = grant_drop && (queued.slot == slot_t'(t));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         slot_status_q[t] <= ST_OK;
         slot_bursts_q[t] <= '0;
-      end else if (start && (tail_q == wr_slot_t'(t))) begin
+      end else if (start && (tail_q == slot_t'(t))) begin
         slot_status_q[t] <= ST_OK;
         slot_bursts_q[t] <= '0;
       end else begin
-        slot_bursts_q[t] <= slot_bursts_q[t] + WR_XFER_BURSTS_W'(formed) -
-                            WR_XFER_BURSTS_W'(drop_hit) - WR_XFER_BURSTS_W'(resp_hit);
+        slot_bursts_q[t] <= slot_bursts_q[t] + XFER_BURSTS_W'(formed) -
+                            XFER_BURSTS_W'(drop_hit) - XFER_BURSTS_W'(resp_hit);
         if (slot_status_q[t] == ST_OK) begin
           if ((input_hit && walker_dma_error) || (resp_hit && resp_err_i)) begin
             slot_status_q[t] <= ST_DMA_ERROR;
@@ -257,7 +275,7 @@ module pcp_dma_wr_ch
   );
 
   pcp_fifo #(
-    .data_t (wr_queued_t),
+    .data_t (queued_t),
     .DEPTH  (WR_BURST_QUEUE)
   ) u_addr (
     .clk_i       (clk_i),
@@ -292,8 +310,8 @@ module pcp_dma_wr_ch
 
   // transfers of the issued bursts, whose responses return in order on the client's id
   pcp_fifo #(
-    .data_t (wr_slot_t),
-    .DEPTH  (WR_OUTSTANDING)
+    .data_t (slot_t),
+    .DEPTH  (OUTSTANDING)
   ) u_issued (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -445,11 +463,10 @@ module pcp_dma_wr_ch
               clk_i, rst_ni)
   `PCP_ASSERT(dest_input_a, dest_valid_q |-> input_q, clk_i, rst_ni)
   `PCP_ASSERT(grant_valid_a, burst_grant_i |-> burst_valid_o, clk_i, rst_ni)
-  `PCP_ASSERT(open_range_a, open_q <= WR_OPEN_W'(WR_OPEN_MAX), clk_i, rst_ni)
-  `PCP_ASSERT(open_ring_a, wr_slot_t'(tail_q - head_q) == wr_slot_t'(open_q), clk_i, rst_ni)
-  `PCP_ASSERT(input_open_a,
-              input_q |-> (open_q != '0) && (input_slot_q == wr_slot_t'(tail_q - 1'b1)), clk_i,
-              rst_ni)
+  `PCP_ASSERT(open_range_a, open_q <= OPEN_W'(OPEN_MAX), clk_i, rst_ni)
+  `PCP_ASSERT(open_ring_a, slot_t'(tail_q - head_q) == slot_t'(open_q), clk_i, rst_ni)
+  `PCP_ASSERT(input_open_a, input_q |-> (open_q != '0) && (input_slot_q == slot_t'(tail_q - 1'b1)),
+              clk_i, rst_ni)
   `PCP_ASSERT(issued_room_a, grant_issue |-> issued_ready, clk_i, rst_ni)
   `PCP_ASSERT(resp_issued_a, resp_valid_i |-> issued_valid, clk_i, rst_ni)
   `PCP_ASSERT(idle_quiet_a, (open_q == '0) |-> (!input_q && !addr_valid && !issued_valid), clk_i,
@@ -460,14 +477,14 @@ module pcp_dma_wr_ch
 
 `ifdef PCP_ASSERTIONS_ON
   // every queued or issued burst is counted by its own transfer
-  localparam int unsigned COUNTED_W = WR_XFER_BURSTS_W + WR_SLOT_W;
+  localparam int unsigned COUNTED_W = XFER_BURSTS_W + SLOT_W;
 
   logic [COUNTED_W-1:0] counted;
   logic [COUNTED_W-1:0] waiting;
 
   always_comb begin
     counted = '0;
-    for (int t = 0; t < int'(WR_OPEN_MAX); t++) begin
+    for (int t = 0; t < int'(OPEN_MAX); t++) begin
       counted += COUNTED_W'(slot_bursts_q[t]);
     end
   end
@@ -479,7 +496,7 @@ module pcp_dma_wr_ch
   // done reports return in request order, one for each request
   logic [31:0] taken_q;
   logic [31:0] reported_q;
-  logic [WR_OPEN_MAX-1:0][31:0] sequence_q;
+  logic [OPEN_MAX-1:0][31:0] sequence_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

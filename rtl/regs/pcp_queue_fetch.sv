@@ -48,8 +48,7 @@ module pcp_queue_fetch
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
 
   localparam int unsigned UPPER_W = RING_IDX_W - FETCH_W;
-  localparam int unsigned SLOT_W = (1 << RING_LOG2_W) - 1;
-  localparam int unsigned LOW_W = SLOT_W + DESC_ALIGN_LOG2;
+  localparam int unsigned SLOT_W = RING_SLOT_W;
 
   typedef logic [$clog2(DESC_BEATS)-1:0] beat_cnt_t;
   typedef logic [FETCH_W-1:0] fetch_cnt_t;
@@ -110,16 +109,6 @@ module pcp_queue_fetch
   assign low[ENC]      = enc_low_i;
   assign unused_cfg    = ^{cfg_i.cpl_en, cfg_i.cpl_ring, cfg_i.cpl_cons};
 
-  // the slot is added to the low base bits alone, and their carry selects the upper base bits or
-  // their increment, to keep a long carry chain off the slot path
-  function automatic addr_t entry_addr(input addr_t ring_base, input logic [SLOT_W-1:0] entry);
-    logic [LOW_W:0]              low_sum;
-    logic [AXI_ADDR_W-LOW_W-1:0] high;
-    low_sum = {1'b0, ring_base[LOW_W-1:0]} + {1'b0, entry, DESC_ALIGN_LOG2'(0)};
-    high    = low_sum[LOW_W] ? ring_base[AXI_ADDR_W-1:LOW_W] + 1'b1 : ring_base[AXI_ADDR_W-1:LOW_W];
-    return {high, low_sum[LOW_W-1:0]};
-  endfunction
-
   // descriptors per ring: what the producer index and the ring's end allow, then what fits
   always_comb begin
     for (int r = 0; r < RINGS; r++) begin
@@ -139,7 +128,7 @@ module pcp_queue_fetch
 
       ring_mask[r] = ring_idx_t'(((RING_IDX_W + 1)'(1) << ring[r].size_log2) - 1'b1);
       ring_slot[r] = cons_q[r] & ring_mask[r];
-      ring_addr[r] = entry_addr(ring[r].base, SLOT_W'(ring_slot[r]));
+      ring_addr[r] = ring_entry_addr(ring[r].base, {SLOT_W'(ring_slot[r]), DESC_ALIGN_LOG2'(0)});
       to_end       = ~cons_q[r] & ring_mask[r];
 
       wanted[r] = ((to_end[RING_IDX_W-1:FETCH_W] == '0) && (to_end[FETCH_W-1:0] < limit)) ?
