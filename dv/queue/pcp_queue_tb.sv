@@ -361,6 +361,8 @@ module pcp_queue_tb;
     int  e = int'(d.e_len);
     int  c = int'(d.crc_len);
     int  l = int'(d.list_size);
+    int  t = int'(d.flags.chase_t);
+    int  p = int'(d.flags.chase_p) + 1;
     bit  bad = 0;
     bit  refused = 0;
     logic [15:0] flags = d.flags;
@@ -369,17 +371,17 @@ module pcp_queue_tb;
     if (k == 0 || k > n) bad = 1;
     if (e < k || e > n) bad = 1;
     if (c > 24 || c >= k) bad = 1;
-    if (flags[15:7] != 0) bad = 1;
     if (ring == DEC) begin
       if (!(l == 1 || l == 2 || l == 4 || l == 8)) bad = 1;
       if (l > 1 && n > 4096) bad = 1;
       if (l > 1 && l * n > int'(N_MAX)) bad = 1;
       if (flags[0] && (c == 0 || l == 1)) bad = 1;
+      if (t > 0 && (t > 6 || c == 0 || p > (1 << t) || t > e)) bad = 1;
       // features the build leaves out, as CAP reports them
       if ((l > 1 || flags[0]) && !LIST_EN) refused = 1;
       if (flags[2] && !COMBINE_EN) refused = 1;
     end else begin
-      if ((flags & 16'h0047) != 0) bad = 1;
+      if ((flags & 16'hFFC7) != 0) bad = 1;
     end
     if (bad) return ST_INVALID;
     if (refused) return ST_UNSUPPORTED;
@@ -1617,6 +1619,30 @@ module pcp_queue_tb;
           cases.push_back(d);
         end
       end
+      // chase limits, P at 1, 2^T and 2^T + 1, and chase_p ignored with T of zero
+      for (int t = 0; t <= 7; t++) begin
+        for (int p = 0; p < 3; p++) begin
+          d = random_desc(ring, 0);
+          d.crc_len = (d.k_len > 1) ? 8'd1 : 8'd0;
+          d.flags.chase_t = 3'(t);
+          d.flags.chase_p = (p == 0) ? 6'd0 : (p == 1) ? 6'((1 << t) - 1) : 6'(1 << t);
+          if (t == 0) d.flags.chase_p = 6'(rnd());
+          cases.push_back(d);
+        end
+      end
+      for (int t = 2; t <= 4; t++) begin
+        d = random_desc(ring, 0);
+        d.n_log2 = 8'd5;
+        d.k_len = 16'd2;
+        d.e_len = 16'd3;
+        d.crc_len = 8'd1;
+        d.flags.chase_t = 3'(t);
+        cases.push_back(d);
+      end
+      d = random_desc(ring, 0);
+      d.crc_len = 8'd0;
+      d.flags.chase_t = 3'd2;
+      cases.push_back(d);
       // every flag bit alone, and combine with an invalid field
       for (int f = 0; f < 16; f++) begin
         d = random_desc(ring, 0);

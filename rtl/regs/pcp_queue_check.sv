@@ -26,6 +26,8 @@ module pcp_queue_check
   logic              crc_bad;
   logic              list_bad;
   logic              adaptive_bad;
+  logic              chase_on;
+  logic              chase_bad;
   logic              flags_bad;
   logic              invalid;
   logic              unsupported;
@@ -51,8 +53,15 @@ module pcp_queue_check
                         ((desc_i.crc_len == '0) || (desc_i.list_size == 8'd1));
   assign flags_bad    = |(desc_i.flags & ~(encode_i ? DESC_FLAGS_ENC_MASK : DESC_FLAGS_DEC_MASK));
 
+  // P above 2^T leaves a bit of P - 1 set at or above bit T
+  assign chase_on  = (desc_i.flags.chase_t != '0);
+  assign chase_bad = chase_on && ((32'(desc_i.flags.chase_t) > CHASE_T_MAX) ||
+                                  (desc_i.crc_len == '0) ||
+                                  ((desc_i.flags.chase_p >> desc_i.flags.chase_t) != '0) ||
+                                  (desc_i.e_len < 16'(desc_i.flags.chase_t)));
+
   assign invalid = n_bad || k_bad || e_bad || crc_bad || flags_bad ||
-                   (!encode_i && (list_bad || adaptive_bad));
+                   (!encode_i && (list_bad || adaptive_bad || chase_bad));
 
   assign unsupported = !encode_i &&
                        ((!LIST_EN && (list_multi || desc_i.flags.adaptive)) ||

@@ -190,6 +190,10 @@ module pcp_queue_cpl
     dec_record.list_used     = 8'(dec_done_i.list_used);
     dec_record.attempts      = 8'(dec_done_i.attempts);
     dec_record.chase         = dec_done_i.chase;
+    if (dec_status != ST_OK) begin
+      dec_record.chase.passed  = 1'b0;
+      dec_record.chase.pattern = '0;
+    end
     dec_record.ring_index    = dec_done_i.job.ring_index;
     dec_record.cycles        = dec_done_i.decode_cycles;
     dec_record.select_cycles = dec_done_i.select_cycles;
@@ -246,7 +250,7 @@ module pcp_queue_cpl
       end
       if (state_q != SEND_REQ) begin
         req_q.addr <= ring_entry_addr(
-            cfg_i.cpl_ring.base, RING_LOW_W'({SLOT_W'(send_index_q & ring_mask), CPL_ALIGN_LOG2'(0)}));
+            cfg_i.cpl_ring.base, RING_LOW_W'(SLOT_W'(send_index_q & ring_mask)) << CPL_ALIGN_LOG2);
         req_q.len  <= 32'(CPL_BYTES);
         req_q.sg   <= 1'b0;
       end

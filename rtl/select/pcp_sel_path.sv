@@ -12,6 +12,9 @@ module pcp_sel_path
   input  logic [3:0] paths_i,
   input  logic       crc_on_i,
 
+  // a pattern attempt that has not passed checks its paths without writing them
+  input  logic       quiet_i,
+
   // outcome of the crc check of the current pass
   input  logic       check_done_i,
   input  logic       match_i,
@@ -21,15 +24,21 @@ module pcp_sel_path
   output path_t      rank_o,
   output logic       retry_o,
   output logic       final_pass_o,
-  output logic       restart_o
+  output logic       restart_o,
+  output logic       rewrite_o
 );
 
   path_t rank_q;
   logic  retry_q;
+  logic  last_rank;
 
   // the paths are tried in rank order until one passes the crc, then rank 0 once more
-  assign final_pass_o = (paths_i <= 4'd1) || !crc_on_i || retry_q;
-  assign restart_o    = check_done_i && !final_pass_o && !match_i && !aborted_i;
+  // a quiet attempt stops after its last rank, and reads a passing rank again to write it
+  assign last_rank    = (paths_i <= 4'd1) || (32'(rank_q) + 1 >= 32'(paths_i));
+  assign final_pass_o = quiet_i ? (!crc_on_i || last_rank) :
+                                  ((paths_i <= 4'd1) || !crc_on_i || retry_q);
+  assign rewrite_o    = check_done_i && quiet_i && crc_on_i && match_i && !aborted_i;
+  assign restart_o    = rewrite_o || (check_done_i && !final_pass_o && !match_i && !aborted_i);
   assign rank_o       = rank_q;
   assign retry_o      = retry_q;
 
@@ -40,7 +49,7 @@ module pcp_sel_path
     end else if (take_i) begin
       rank_q  <= '0;
       retry_q <= 1'b0;
-    end else if (restart_o && !hold_i) begin
+    end else if (restart_o && !rewrite_o && !hold_i) begin
       if (32'(rank_q) + 1 < 32'(paths_i)) begin
         rank_q <= rank_q + 1'b1;
       end else begin
@@ -50,6 +59,9 @@ module pcp_sel_path
     end
   end
 
+  `PCP_ASSERT(quiet_no_retry_a, !(quiet_i && retry_q), clk_i, rst_ni)
+  `PCP_COVER(rewrite_c, rewrite_o, clk_i, rst_ni)
+  `PCP_COVER(rewrite_later_rank_c, rewrite_o && rank_q != '0, clk_i, rst_ni)
   `PCP_COVER(list_retry_c, restart_o && !retry_q && 32'(rank_q) + 1 == 32'(paths_i), clk_i, rst_ni)
 
 endmodule

@@ -28,7 +28,7 @@ module pcp_select
   input  logic [LANES-1:0]       cw_rd_data_i,
   output logic                   sel_release_o,
 
-  // adaptive decision, with the retried attempt coming back on the job port
+  // decision on a further attempt, which comes back on the job port
   output logic                   decide_valid_o,
   input  logic                   decide_ready_i,
   output logic                   decide_retry_o,
@@ -97,6 +97,8 @@ module pcp_select
   logic              final_pass;
   logic              crc_done;
   logic              restart;
+  logic              rewrite;
+  logic              found;
 
   logic              handoff_in_ready;
   logic              handoff_push;
@@ -104,12 +106,15 @@ module pcp_select
   logic              take;
   logic              take_again;
 
-  // adaptive jobs
-  logic              adapt_first;
-  logic              adapt_retry;
+  // further attempts
+  logic              decide_owed;
+  logic              decide_again;
+  logic              decide_end;
+  logic              quiet;
   logic [31:0]       resume_cycles;
 
   assign aborted     = abort_i[tok_q.job.id];
+  assign quiet       = tok_q.chase.ran && !tok_q.chase.passed;
   assign payload_len = restart ? (tok_q.job.k_len - 16'(tok_q.job.crc_len)) :
                                  (job_i.job.k_len - 16'(job_i.job.crc_len));
   assign words       = (tok_q.job.n_log2 > 4'(LANES_LOG2)) ?
@@ -123,7 +128,7 @@ module pcp_select
   end
 
   // the result buffer is taken at the start of a selection and freed with its last beat
-  // a retried attempt comes back to the buffer its first attempt holds
+  // every further attempt comes back to the buffer its first attempt holds
   assign job_ready_o = handoff_in_ready && (((state_q == A_IDLE) && !res_busy_q) ||
                                             (state_q == A_HOLD));
   assign take        = job_valid_i && job_ready_o;
@@ -281,39 +286,47 @@ module pcp_select
     .take_i       (take),
     .paths_i      (tok_q.paths),
     .crc_on_i     (crc_on),
+    .quiet_i      (quiet),
     .check_done_i (crc_done),
     .match_i      (crc_match),
     .aborted_i    (aborted),
-    .hold_i       (adapt_retry),
+    .hold_i       (decide_again),
     .rank_o       (rank),
     .retry_o      (retry),
     .final_pass_o (final_pass),
-    .restart_o    (restart)
+    .restart_o    (restart),
+    .rewrite_o    (rewrite)
   );
 
-  // a failing first attempt of an adaptive job goes back to the core and writes nothing
-  assign adapt_retry   = crc_done && adapt_first && crc_on && !crc_match && !aborted;
+  // an attempt that fails with a further one to follow goes back to the core
+  // a pattern that passes lets the next job into the core before its result is written
+  assign found         = crc_on && crc_match && !retry;
+  assign decide_again  = crc_done && decide_owed && final_pass && !found && !aborted;
+  assign decide_end    = decide_owed && (rewrite || (state_q == A_PUSH));
   assign resume_cycles = (tok_q.select_cycles != '1) ? tok_q.select_cycles + 1'b1 :
                          tok_q.select_cycles;
 
   pcp_sel_adapt u_adapt (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .take_i         (take),
-    .again_i        (take_again),
-    .id_i           (job_i.job.id),
-    .status_i       (job_i.status),
-    .adaptive_i     (job_i.job.flags.adaptive),
-    .crc_on_i       (job_i.job.crc_len != '0),
-    .attempts_i     (job_i.attempts),
-    .list_used_i    (job_i.list_used),
-    .end_i          ((state_q == A_PUSH) && adapt_first),
-    .retry_i        (adapt_retry),
-    .first_o        (adapt_first),
-    .decide_valid_o (decide_valid_o),
-    .decide_ready_i (decide_ready_i),
-    .decide_retry_o (decide_retry_o),
-    .decide_tag_o   (decide_tag_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .take_i          (take),
+    .again_i         (take_again),
+    .id_i            (job_i.job.id),
+    .status_i        (job_i.status),
+    .adaptive_i      (job_i.job.flags.adaptive),
+    .crc_on_i        (job_i.job.crc_len != '0),
+    .chase_t_i       (job_i.job.flags.chase_t),
+    .chase_p_i       (job_i.job.flags.chase_p),
+    .attempts_i      (job_i.attempts),
+    .chase_ran_i     (job_i.chase.ran),
+    .chase_pattern_i (job_i.chase.pattern),
+    .end_i           (decide_end),
+    .retry_i         (decide_again),
+    .owed_o          (decide_owed),
+    .decide_valid_o  (decide_valid_o),
+    .decide_ready_i  (decide_ready_i),
+    .decide_retry_o  (decide_retry_o),
+    .decide_tag_o    (decide_tag_o)
   );
 
   // result lines of 128 bits
@@ -324,8 +337,8 @@ module pcp_select
   logic [LINE_ADDR_W-1:0] res_rd_addr;
   beat_t                  res_rd_data;
 
-  assign line_in   = tok_q.job.flags.out_codeword ? fifo_pop :
-                     (pack_out_taken && state_q != A_DRAIN);
+  assign line_in   = !quiet && (tok_q.job.flags.out_codeword ? fifo_pop :
+                                 (pack_out_taken && state_q != A_DRAIN));
   assign line_word = tok_q.job.flags.out_codeword ? fifo_out.cw : pack_out_word;
 
   pcp_sel_line u_line (
@@ -334,7 +347,7 @@ module pcp_select
     .clear_i    (take || restart),
     .in_valid_i (line_in),
     .in_word_i  (line_word),
-    .flush_i    (state_q == A_FLUSH),
+    .flush_i    ((state_q == A_FLUSH) && !quiet),
     .wr_en_o    (res_wr_en),
     .rd_en_i    (res_rd_en),
     .rd_addr_i  (res_rd_addr),
@@ -399,20 +412,20 @@ module pcp_select
           end
         end
         A_FLUSH: begin
-          if (final_pass) begin
+          if (final_pass && !quiet) begin
             counting_q <= 1'b0;
           end
           mark_q  <= (cycles_q != '1) ? cycles_q + 1'b1 : cycles_q;
           state_q <= A_CRC;
         end
         A_CRC: begin
-          if (adapt_retry) begin
+          if (decide_again) begin
             counting_q <= 1'b0;
             state_q    <= A_HOLD;
           end else if (restart) begin
             rd_next_q <= '0;
             state_q   <= A_RUN;
-          end else if (crc_done && !final_pass && !crc_match) begin
+          end else if (crc_done && aborted && (quiet || (!final_pass && !crc_match))) begin
             counting_q <= 1'b0;
             state_q    <= A_DRAIN;
           end else if (crc_done) begin
@@ -451,16 +464,20 @@ module pcp_select
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      tok_q        <= job_i;
-      tok_q.crc_ok <= 1'b0;
+      tok_q               <= job_i;
+      tok_q.crc_ok        <= 1'b0;
+      tok_q.chase.passed  <= 1'b0;
       if (take_again) begin
         tok_q.select_cycles <= tok_q.select_cycles;
       end
     end else begin
       case (state_q)
         A_CRC: begin
-          tok_q.crc_ok        <= crc_on && crc_match && !retry;
-          tok_q.select_cycles <= final_pass ? cycles_q : mark_q;
+          tok_q.crc_ok        <= found;
+          tok_q.select_cycles <= (final_pass || quiet) ? cycles_q : mark_q;
+          if (rewrite) begin
+            tok_q.chase.passed <= 1'b1;
+          end
         end
         A_DRAIN: begin
           tok_q.status        <= ST_ABORTED;
@@ -473,9 +490,12 @@ module pcp_select
 
   // release the codeword once its last word has been read, or when an abort ends the reads
   // a list job can read it again until a rank passes the crc, so it releases at that check
+  // a quiet attempt reads a passing rank again, so it releases only when its last rank fails
   assign sel_release_o = !released_q && (
-                           (final_pass && cw_pipe_q[CW_RD_LAT-1] && cw_last_q[CW_RD_LAT-1]) ||
-                           (crc_done && !final_pass && crc_match) ||
+                           (!quiet && final_pass && cw_pipe_q[CW_RD_LAT-1] &&
+                            cw_last_q[CW_RD_LAT-1]) ||
+                           (!quiet && crc_done && !final_pass && crc_match) ||
+                           (quiet && crc_done && final_pass && !crc_match) ||
                            ((state_q == A_DRAIN) && drain_done));
 
   // write-back
@@ -485,9 +505,16 @@ module pcp_select
   logic     handoff_out_ready;
   logic [1:0] handoff_count;
 
-  assign handoff_push        = (state_q == A_PUSH);
-  assign handoff_in.token    = tok_q;
-  assign handoff_in.uses_buf = uses_q;
+  // the record names a pattern only when it passed
+  always_comb begin
+    handoff_in.token = tok_q;
+    if (!tok_q.chase.passed) begin
+      handoff_in.token.chase.pattern = '0;
+    end
+    handoff_in.uses_buf = uses_q;
+  end
+
+  assign handoff_push = (state_q == A_PUSH);
 
   pcp_fifo #(
     .data_t (handoff_t),
@@ -533,6 +560,25 @@ module pcp_select
     .wr_done_status_i (wr_done_status_i)
   );
 
+`ifdef PCP_ASSERTIONS_ON
+  logic pushed_ok;
+  logic again_ok;
+  logic more_attempts;
+
+  assign pushed_ok     = handoff_push && (tok_q.status == ST_OK) && !aborted;
+  assign again_ok      = take_again && (job_i.status == ST_OK);
+  assign more_attempts = attempt_follows(
+      tok_q.status,
+      tok_q.job.flags.adaptive,
+      crc_on,
+      tok_q.job.flags.chase_t,
+      tok_q.job.flags.chase_p,
+      tok_q.attempts,
+      tok_q.chase.ran,
+      tok_q.chase.pattern
+  );
+`endif
+
   // checks
   `PCP_ASSERT(handoff_count_a, handoff_count <= 2'd2, clk_i, rst_ni)
   `PCP_ASSERT(mask_read_paired_a, mask_rd_en_o == cw_pipe_q[0], clk_i, rst_ni)
@@ -543,8 +589,21 @@ module pcp_select
               clk_i, rst_ni)
   `PCP_ASSERT(retry_keeps_buffer_a, state_q != A_HOLD || (res_busy_q && uses_q), clk_i, rst_ni)
   `PCP_ASSERT(retry_writes_nothing_a,
-              !(handoff_push && adapt_first && !tok_q.crc_ok && !aborted && tok_q.status == ST_OK),
+              !(handoff_push && decide_owed && !tok_q.crc_ok && !aborted && tok_q.status == ST_OK),
               clk_i, rst_ni)
+  `PCP_ASSERT(pattern_writes_after_pass_a, !(res_wr_en && quiet), clk_i, rst_ni)
+  `PCP_ASSERT(rewrite_passes_a, !(crc_done && tok_q.chase.passed && !crc_match), clk_i, rst_ni)
+  `PCP_ASSERT(rewrite_keeps_rank_a, !rewrite || restart, clk_i, rst_ni)
+  `PCP_ASSERT(pattern_result_a,
+              !(pushed_ok && tok_q.chase.ran) || (tok_q.crc_ok == tok_q.chase.passed), clk_i,
+              rst_ni)
+  `PCP_ASSERT(pattern_list_size_a,
+              !(again_ok && job_i.chase.ran) || (job_i.list_used == tok_q.list_used), clk_i, rst_ni)
+  `PCP_ASSERT(written_after_last_attempt_a, !(pushed_ok && !tok_q.crc_ok) || !more_attempts, clk_i,
+              rst_ni)
+  `PCP_COVER(pattern_passes_c, rewrite, clk_i, rst_ni)
+  `PCP_COVER(patterns_fail_c, handoff_push && tok_q.status == ST_OK && quiet, clk_i, rst_ni)
+  `PCP_COVER(pattern_aborted_c, (state_q == A_DRAIN) && quiet, clk_i, rst_ni)
   `PCP_ASSERT(result_write_owned_a, !res_wr_en || res_busy_q, clk_i, rst_ni)
   `PCP_ASSERT(free_when_busy_a, !res_free || res_busy_q, clk_i, rst_ni)
   `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words, clk_i, rst_ni)
