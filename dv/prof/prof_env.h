@@ -34,11 +34,11 @@ enum Field {
   F_ID, F_RING_INDEX, F_TAG, F_N_LOG2, F_K_LEN, F_E_LEN, F_CRC_LEN, F_CRC_POLY, F_CRC_INIT, F_FLAGS,
   F_LIST_SIZE, F_PROFILE_ID, F_MASK_ADDR, F_IN_ADDR, F_OUT_ADDR, F_COMB_ADDR, F_STATUS, F_PINNED,
   F_ORDER, F_COUNT, F_BUF_VALID, F_BUF_ID, F_CRC_OK, F_COMB_UNDEF, F_LIST_USED, F_ATTEMPTS,
-  F_DECODE_CYCLES, F_SELECT_CYCLES, F_FIELDS
+  F_CHASE, F_DECODE_CYCLES, F_SELECT_CYCLES, F_FIELDS
 };
 
 constexpr unsigned kFieldWidth[F_FIELDS] = {3, 16, 32, 4, 16, 16, 5, 24, 24, 16, 4, 16, 64, 64,
-                                            64, 64, 8, 4, 8, 3, 1, 1, 1, 1, 4, 4, 32, 32};
+                                            64, 64, 8, 4, 8, 3, 1, 1, 1, 1, 4, 7, 8, 32, 32};
 
 inline unsigned field_lsb(Field f) {
   unsigned lsb = 0;
