@@ -41,13 +41,30 @@ using pcp::put_bits;
 
 // field offsets of dec_token_t in pcp_pkg, counted from the least significant bit
 struct TokenLayout {
-  int decode_cycles = 32, attempts = 64, list_used = 68, buf_id = 74, buf_valid = 75, prof_count = 76,
-      prof_order = 79, prof_pinned = 87, status = 91;
-  int list_size = 99 + 272, adaptive = 99 + 276, n_log2 = 99 + 377, tag = 99 + 381, id = 99 + 429;
-  int paths = 99 + 432;
-  int width = 99 + 436;
+  int decode_cycles = 32, chase = 64, attempts = 72, list_used = 79, buf_id = 85, buf_valid = 86, prof_count = 87,
+      prof_order = 90, prof_pinned = 98, status = 102;
+  int job = 110;
+  int list_size = job + 272, adaptive = job + 276, chase_t = job + 283, chase_p = job + 286, crc_len = job + 340,
+      n_log2 = job + 377, tag = job + 381, id = job + 429;
+  int paths = job + 432;
+  int width = job + 436;
 };
 constexpr TokenLayout kTok;
+constexpr int kAttemptsW = 7;
+
+// chase_tag_t {en, t, j} and the ranked positions of both buffers, rank 0 in the low bits
+constexpr int kChaseT = 6;
+constexpr uint32_t kTagEn = 1u << 9;
+constexpr int kTagTShift = 6;
+
+// one decode attempt: its list size, its pattern, and the model's paths by rank
+struct Attempt {
+  int list = 1;
+  int pattern = -1;
+  std::vector<std::vector<uint8_t>> ranks;
+  std::vector<uint32_t> metrics;
+  uint64_t bound = 0;
+};
 
 struct Job {
   std::string name;
@@ -62,21 +79,24 @@ struct Job {
   std::vector<uint64_t> record_words;
   std::vector<int8_t> channel;
   std::vector<uint8_t> expect;
-  std::vector<std::vector<uint8_t>> ranks;  // codeword of every surviving path, by rank
-  std::vector<uint32_t> metrics;
+  std::vector<std::vector<uint8_t>> ranks;  // codeword of every surviving path of the last attempt, by rank
   uint64_t table_bound = 0;
   uint64_t model_bound = 0;
   int abort_after = -1;     // cycles after the core takes the job
   bool abort_early = false; // aborted while it waits at the core's input
   int read_delay = 0;       // cycles between the hand-off and the first codeword read
   bool solo = true;         // no interlock stall expected
-  // adaptive: a first attempt at L = 1, then the selector model's decision
+  // the attempts that the selector model starts, in order
   bool adaptive = false;
-  bool retry = false;
-  std::vector<uint8_t> first;
-  uint64_t first_bound = 0;
-  bool abort_between = false;  // aborted after the first attempt, before the decision
-  int abort_in_retry = -1;     // cycles after the retry starts
+  int crc_len = 0;
+  int chase_t = 0;
+  int chase_p = 1;
+  std::vector<int> ranked;      // the front end's ranked positions of the job's buffer
+  std::vector<Attempt> attempts;
+  bool early_decision = false;  // decided at the hand-off, before the codeword reads
+  int abort_between = -1;       // aborted after this attempt, before the decision to go on
+  int abort_in = -1;            // aborted in this attempt,
+  int abort_in_after = 0;       // this many cycles after it starts
 };
 
 struct Result {
@@ -86,12 +106,30 @@ struct Result {
   uint32_t cycles = 0;
   int64_t abort_at = -1;
   int64_t out_at = -1;
-  uint32_t first_cycles = 0;
+  uint32_t prev_cycles = 0;  // decode cycles on the token of the attempt before
 };
 
 // the bound of the decoder specification, as the reference model computes it
 uint64_t table_bound(const std::vector<uint8_t>& records, int n, int list) {
   return list == 1 ? pcp::bound_l1(records, n, kLanes) : pcp::bound_list(records, n, kLanes, list);
+}
+
+// the core holds a job after its attempt k while the adaptive retry or a pattern can follow
+bool waits_after(const Job& job, int k) {
+  int patterns = 0;
+  for (int i = 0; i <= k; ++i) patterns += job.attempts[size_t(i)].pattern >= 0;
+  const bool adaptive_left = job.adaptive && k == 0;
+  const bool pattern_left = job.chase_t > 0 && job.crc_len > 0 && patterns < job.chase_p;
+  return adaptive_left || pattern_left;
+}
+
+// the record byte 0x09 as the core leaves it after attempt k: RAN and the last pattern started
+uint32_t chase_byte(const Job& job, int k) {
+  uint32_t byte = 0;
+  for (int i = 0; i <= k; ++i) {
+    if (job.attempts[size_t(i)].pattern >= 0) byte = 0x80u | uint32_t(job.attempts[size_t(i)].pattern);
+  }
+  return byte;
 }
 
 class Bench {
@@ -117,27 +155,35 @@ class Bench {
     dut_->sel_release_i = 0;
     dut_->decide_valid_i = 0;
     dut_->decide_retry_i = 0;
+    dut_->decide_tag_i = 0;
+    drive_ranks();
     dut_->eval();
     for (int i = 0; i < 4; ++i) tick();
     dut_->rst_ni = 1;
     tick();
   }
 
-  // jobs enter in order; the selector model reads every OK codeword, then releases it
+  // jobs enter in order; the selector model reads every OK codeword, then releases it, and
+  // decides after every attempt at which the core holds the job
   std::vector<Result> run(std::vector<Job>& jobs, uint64_t watchdog, bool stall_out, bool serial) {
     std::vector<Result> results(jobs.size());
+    std::vector<int> tokens(jobs.size(), 0);
+    std::vector<uint8_t> aborting(jobs.size(), 0);
     size_t next_in = 0, next_out = 0;
-    std::deque<std::pair<size_t, bool>> reading;  // job, and whether it is an adaptive first attempt
+    std::deque<std::pair<size_t, int>> reading;  // job and attempt
     std::deque<std::pair<uint64_t, int>> pending;
     std::vector<std::vector<uint64_t>> got;
     int read_word = 0, read_rank = 0, read_wait = 0;
     int64_t taken_at = -1;
     size_t decoding = SIZE_MAX;
-    // an adaptive job from its first token until the decision, and from the decision in its retry
+    // a job held by the core after its attempt held_attempt, until the decision
     size_t holding = SIZE_MAX;
+    int held_attempt = -1;
     bool decide = false;
-    size_t retrying = SIZE_MAX;
-    int64_t retry_at = -1;
+    // a further attempt from the decision that started it
+    size_t attempting = SIZE_MAX;
+    int attempt_index = -1;
+    int64_t attempt_at = -1;
     const uint64_t limit = cycle_ + watchdog;
     const uint64_t start = cycle_;
 
@@ -151,23 +197,28 @@ class Bench {
 
       // front end: a job is offered once its channel buffer is free
       const bool offer = next_in < jobs.size() && buf_job_[jobs[next_in].buf] == nullptr &&
-                         (!serial || (next_out == next_in && reading.empty()));
+                         (!serial || (next_out == next_in && reading.empty() && holding == SIZE_MAX));
       dut_->job_valid_i = offer ? 1 : 0;
       if (offer) drive_token(jobs[next_in]);
+      drive_ranks();
 
-      uint32_t abort = 0;
+      // an abort stays raised until the job's last token, as the job tracker holds it
       if (decoding != SIZE_MAX && jobs[decoding].abort_after >= 0 &&
           int64_t(cycle_) - taken_at >= jobs[decoding].abort_after) {
-        abort |= 1u << jobs[decoding].id;
+        aborting[decoding] = 1;
       }
-      if (offer && jobs[next_in].abort_early) abort |= 1u << jobs[next_in].id;
-      if (holding != SIZE_MAX && jobs[holding].abort_between) abort |= 1u << jobs[holding].id;
-      if (retrying != SIZE_MAX && jobs[retrying].abort_in_retry >= 0 &&
-          int64_t(cycle_) - retry_at >= jobs[retrying].abort_in_retry) {
-        abort |= 1u << jobs[retrying].id;
+      if (offer && jobs[next_in].abort_early) aborting[next_in] = 1;
+      if (holding != SIZE_MAX && jobs[holding].abort_between == held_attempt) aborting[holding] = 1;
+      if (attempting != SIZE_MAX && jobs[attempting].abort_in == attempt_index &&
+          int64_t(cycle_) - attempt_at >= jobs[attempting].abort_in_after) {
+        aborting[attempting] = 1;
+      }
+      uint32_t abort = 0;
+      for (size_t i = 0; i < jobs.size(); ++i) {
+        if (aborting[i]) abort |= 1u << jobs[i].id;
       }
       dut_->abort_i = abort;
-      if (decoding != SIZE_MAX && ((abort >> jobs[decoding].id) & 1) && results[decoding].abort_at < 0) {
+      if (decoding != SIZE_MAX && aborting[decoding] && results[decoding].abort_at < 0) {
         results[decoding].abort_at = int64_t(cycle_);
       }
 
@@ -178,7 +229,7 @@ class Bench {
       if (!reading.empty()) {
         const Job& job = jobs[reading.front().first];
         const int words = cw_words(job.n);
-        const int ranks = reading.front().second ? 1 : int(job.ranks.size());
+        const int ranks = int(job.attempts[size_t(reading.front().second)].ranks.size());
         if (read_wait > 0) {
           --read_wait;
         } else if (read_rank < ranks) {
@@ -194,9 +245,11 @@ class Bench {
         }
       }
 
-      // the decision follows the release of the first attempt's codeword
+      // the decision, and the tag of the attempt it starts
+      const bool go_on = decide && held_attempt + 1 < int(jobs[holding].attempts.size());
       dut_->decide_valid_i = decide ? 1 : 0;
-      dut_->decide_retry_i = (decide && jobs[holding].retry) ? 1 : 0;
+      dut_->decide_retry_i = go_on ? 1 : 0;
+      dut_->decide_tag_i = go_on ? tag_of(jobs[holding], held_attempt + 1) : 0;
 
       dut_->clk_i = 0;
       dut_->eval();
@@ -209,6 +262,11 @@ class Bench {
         if (dut_->job_valid_i) ++held_back_;
       }
       const bool decided = decide && dut_->decide_ready_o;
+      // a start before the release, whose partial sums must wait for it
+      if (decided && go_on && !reading.empty() && reading.front().first == holding &&
+          read_rank < int(jobs[holding].attempts[size_t(reading.front().second)].ranks.size())) {
+        ++early_starts_;
+      }
 
       while (!pending.empty() && pending.front().first == cycle_) {
         const size_t rank = size_t(pending.front().second);
@@ -217,14 +275,11 @@ class Bench {
         pending.pop_front();
       }
       if (!reading.empty() && pending.empty() &&
-          read_rank == (reading.front().second ? 1 : int(jobs[reading.front().first].ranks.size()))) {
-        const Job& job = jobs[reading.front().first];
-        if (reading.front().second) {
-          check_codeword(job, {job.first}, got, results[reading.front().first]);
-          decide = true;
-        } else {
-          check_codeword(job, job.ranks, got, results[reading.front().first]);
-        }
+          read_rank == int(jobs[reading.front().first].attempts[size_t(reading.front().second)].ranks.size())) {
+        const size_t index = reading.front().first;
+        const int k = reading.front().second;
+        check_codeword(jobs[index], k, got, results[index]);
+        if (holding == index && held_attempt == k && !jobs[index].early_decision) decide = true;
         got.clear();
         reading.pop_front();
         read_word = 0;
@@ -238,37 +293,46 @@ class Bench {
       }
       if (dut_->job_valid_o && dut_->job_ready_i) {
         const size_t index = next_out;
+        Job& job = jobs[index];
         Result& r = results[index];
+        const int k = tokens[index]++;
         const uint8_t status = uint8_t(get_bits(dut_->job_o, kTok.status, 8));
-        const bool first = jobs[index].adaptive && status == kStOk && holding == SIZE_MAX && retrying != index;
-        if (first) {
-          check_first(jobs[index], r);
-          holding = index;
-        }
-        if (!first || !jobs[index].retry) {
+        const uint32_t cycles = uint32_t(get_bits(dut_->job_o, kTok.decode_cycles, 32));
+        const bool held = status == kStOk && k < int(job.attempts.size()) && waits_after(job, k);
+        const bool more = status == kStOk && k + 1 < int(job.attempts.size());
+        if (more) {
+          check_attempt(job, k, r, cycles);
+          r.prev_cycles = cycles;
+          r.out_at = -1;
+        } else {
           ++next_out;
           r.seen = true;
           r.status = status;
-          r.cycles = uint32_t(get_bits(dut_->job_o, kTok.decode_cycles, 32));
-          check_token(jobs[index], r);
-          buf_job_[jobs[index].buf] = nullptr;
-        } else {
-          r.out_at = -1;
+          r.cycles = cycles;
+          check_token(job, k, r);
+          buf_job_[job.buf] = nullptr;
+          aborting[index] = 0;
+        }
+        if (held) {
+          holding = index;
+          held_attempt = k;
+          if (job.early_decision) decide = true;
         }
         if (status == kStOk) {
-          if (reading.empty()) read_wait = jobs[index].read_delay;
-          reading.push_back({index, first});
+          if (reading.empty()) read_wait = job.read_delay;
+          reading.push_back({index, k});
         }
         if (decoding == index) decoding = SIZE_MAX;
-        if (retrying == index) retrying = SIZE_MAX;
+        if (attempting == index) attempting = SIZE_MAX;
       }
 
       tick_edge();
 
       if (decided) {
-        if (jobs[holding].retry) {
-          retrying = holding;
-          retry_at = int64_t(cycle_);
+        if (go_on) {
+          attempting = holding;
+          attempt_index = held_attempt + 1;
+          attempt_at = int64_t(cycle_);
           decoding = holding;
           taken_at = int64_t(cycle_);
         }
@@ -290,6 +354,7 @@ class Bench {
 
   uint64_t last_run_cycles() const { return last_run_cycles_; }
   uint64_t held_back() const { return held_back_; }
+  uint64_t early_starts() const { return early_starts_; }
 
   void write_coverage(const char* path) {
 #if VM_COVERAGE
@@ -302,6 +367,11 @@ class Bench {
  private:
   static int cw_words(int n) { return std::max(1, (1 << n) / kLanes); }
 
+  static uint32_t tag_of(const Job& job, int k) {
+    const int pattern = job.attempts[size_t(k)].pattern;
+    return (pattern >= 0 ? kTagEn : 0) | (uint32_t(job.chase_t) << kTagTShift) | uint32_t(std::max(pattern, 0));
+  }
+
   void drive_token(const Job& job) {
     for (int i = 0; i < kTok.width; i += 32) put_bits(dut_->job_i, i, std::min(32, kTok.width - i), 0);
     put_bits(dut_->job_i, kTok.id, 3, job.id);
@@ -309,6 +379,9 @@ class Bench {
     put_bits(dut_->job_i, kTok.n_log2, 4, job.n);
     put_bits(dut_->job_i, kTok.list_size, 4, job.list);
     put_bits(dut_->job_i, kTok.adaptive, 1, job.adaptive ? 1 : 0);
+    put_bits(dut_->job_i, kTok.crc_len, 5, job.crc_len);
+    put_bits(dut_->job_i, kTok.chase_t, 3, job.chase_t);
+    put_bits(dut_->job_i, kTok.chase_p, 6, job.chase_p - 1);
     put_bits(dut_->job_i, kTok.status, 8, job.status);
     put_bits(dut_->job_i, kTok.buf_valid, 1, 1);
     put_bits(dut_->job_i, kTok.buf_id, 1, job.buf);
@@ -319,63 +392,60 @@ class Bench {
     put_bits(dut_->job_i, kTok.prof_pinned, 4, 0xF);
   }
 
-  // the first attempt of an adaptive job runs at L = 1, whatever its list size
-  void check_first(const Job& job, Result& r) {
-    const uint32_t cycles = uint32_t(get_bits(dut_->job_o, kTok.decode_cycles, 32));
-    const int list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
-    const int attempts = int(get_bits(dut_->job_o, kTok.attempts, 4));
-    const int paths = int(get_bits(dut_->job_o, kTok.paths, 4));
-    r.first_cycles = cycles;
-    if (list_used != 1 || attempts != 1 || paths != 1) {
-      r.ok = false;
-      std::printf("  %s: first attempt with list used %d, attempts %d, paths %d\n", job.name.c_str(), list_used,
-                  attempts, paths);
-    }
-    if (job.solo ? cycles != job.first_bound : cycles < job.first_bound) {
-      r.ok = false;
-      std::printf("  %s: first attempt in %u cycles, bound %" PRIu64 "\n", job.name.c_str(), cycles, job.first_bound);
+  // a held buffer shows its job's ranked positions, with junk past them; a free one is loading
+  void drive_ranks() {
+    for (int b = 0; b < 2; ++b) {
+      const Job* job = buf_job_[b];
+      for (int r = 0; r < kChaseT; ++r) {
+        uint64_t pos = rng_.below(1u << kNMaxLog2);
+        if (job != nullptr && r < int(job->ranked.size())) pos = uint64_t(job->ranked[size_t(r)]);
+        put_bits(dut_->ch_rank_i, unsigned((b * kChaseT + r) * kNMaxLog2), kNMaxLog2, pos);
+      }
     }
   }
 
-  // the token after the retry, or after an abort between or during the attempts
-  void check_adaptive(const Job& job, Result& r) {
-    const int list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
-    const int attempts = int(get_bits(dut_->job_o, kTok.attempts, 4));
-    const int paths = int(get_bits(dut_->job_o, kTok.paths, 4));
-    const uint64_t both = job.first_bound + job.table_bound;
-    bool fields = true;
-    bool cycles = true;
-    if (!job.retry) {
-      fields = list_used == 1 && attempts == 1 && paths == 1;
-      cycles = job.solo ? r.cycles == job.first_bound : r.cycles >= job.first_bound;
-    } else if (job.abort_between) {
-      fields = list_used == 1 && attempts == 1;
-      cycles = r.cycles == r.first_cycles;
-    } else if (job.abort_in_retry >= 0) {
-      fields = list_used == job.list && attempts == 2;
-      cycles = r.cycles >= r.first_cycles && r.cycles <= r.first_cycles + job.table_bound + kAbortLatency;
-    } else {
-      fields = list_used == job.list && attempts == 2 && paths == int(job.ranks.size());
-      cycles = job.solo ? r.cycles == both : r.cycles >= both;
+  bool token_fields(const Job& job, Result& r, int attempts, int list_used, uint32_t chase, int paths) {
+    const int got_attempts = int(get_bits(dut_->job_o, kTok.attempts, kAttemptsW));
+    const int got_list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
+    const uint32_t got_chase = uint32_t(get_bits(dut_->job_o, kTok.chase, 8));
+    const int got_paths = int(get_bits(dut_->job_o, kTok.paths, 4));
+    if (got_attempts == attempts && got_list_used == list_used && got_chase == chase &&
+        (paths < 0 || got_paths == paths)) {
+      return true;
     }
-    if (!fields || !cycles) {
+    r.ok = false;
+    std::printf("  %s: attempts %d, list used %d, chase %02x, paths %d, expected %d, %d, %02x, %d\n", job.name.c_str(),
+                got_attempts, got_list_used, got_chase, got_paths, attempts, list_used, chase, paths);
+    return false;
+  }
+
+  uint64_t bounds_through(const Job& job, int k) {
+    uint64_t sum = 0;
+    for (int i = 0; i <= k; ++i) sum += job.attempts[size_t(i)].bound;
+    return sum;
+  }
+
+  // the token of an attempt after which the job goes on
+  void check_attempt(const Job& job, int k, Result& r, uint32_t cycles) {
+    const Attempt& attempt = job.attempts[size_t(k)];
+    token_fields(job, r, k + 1, attempt.list, chase_byte(job, k), int(attempt.ranks.size()));
+    const uint64_t bound = bounds_through(job, k);
+    if (job.solo ? cycles != bound : cycles < bound) {
       r.ok = false;
-      std::printf("  %s: list used %d, attempts %d, paths %d, decode cycles %u (first attempt %u, bounds %" PRIu64
-                  " and %" PRIu64 ")\n",
-                  job.name.c_str(), list_used, attempts, paths, r.cycles, r.first_cycles, job.first_bound,
-                  job.table_bound);
+      std::printf("  %s: attempt %d in %u cycles in all, bounds %" PRIu64 "\n", job.name.c_str(), k + 1, cycles, bound);
     }
   }
 
-  void check_token(const Job& job, Result& r) {
+  // the job's last token, after its last attempt or an abort; token k is the job's k-th
+  void check_token(const Job& job, int k, Result& r) {
     const uint32_t tag = uint32_t(get_bits(dut_->job_o, kTok.tag, 32));
     if (tag != job.tag) {
       r.ok = false;
       std::printf("  %s: token tag %08x, expected %08x\n", job.name.c_str(), tag, job.tag);
     }
     uint8_t expect = job.status;
-    if (job.status == kStOk && (job.abort_after >= 0 || job.abort_early || (job.retry && job.abort_between) ||
-                                (job.retry && job.abort_in_retry >= 0))) {
+    if (job.status == kStOk &&
+        (job.abort_after >= 0 || job.abort_early || job.abort_between >= 0 || job.abort_in >= 0)) {
       expect = kStAborted;
     }
     if (r.status != expect) {
@@ -394,32 +464,46 @@ class Bench {
       }
       return;
     }
-    if (job.adaptive && !job.abort_early && job.abort_after < 0) {
-      check_adaptive(job, r);
+    if (job.abort_early || job.abort_after >= 0) return;
+
+    bool cycles = true;
+    uint64_t low = 0, high = 0;
+    if (job.abort_between >= 0) {
+      // the decision found the job aborted, so no attempt started after the last token
+      const int a = job.abort_between;
+      token_fields(job, r, a + 1, job.attempts[size_t(a)].list, chase_byte(job, a), -1);
+      low = high = r.prev_cycles;
+      cycles = k == a + 1 && r.cycles == r.prev_cycles;
+    } else if (job.abort_in >= 0) {
+      const int a = job.abort_in;
+      token_fields(job, r, a + 1, job.attempts[size_t(a)].list, chase_byte(job, a), -1);
+      low = r.prev_cycles;
+      high = r.prev_cycles + job.attempts[size_t(a)].bound + kAbortLatency;
+      cycles = k == a && r.cycles >= low && r.cycles <= high;
+    } else if (k + 1 != int(job.attempts.size())) {
+      r.ok = false;
+      std::printf("  %s: last token after attempt %d of %zu\n", job.name.c_str(), k + 1, job.attempts.size());
       return;
+    } else {
+      const Attempt& last = job.attempts.back();
+      token_fields(job, r, k + 1, last.list, chase_byte(job, k), int(last.ranks.size()));
+      low = high = bounds_through(job, k);
+      // without an interlock stall every charge is issued back to back
+      cycles = job.solo ? r.cycles == low : r.cycles >= low;
+      if (!job.solo) high = UINT64_MAX;
     }
-    if (r.status != kStOk) return;
-    const int list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
-    const int attempts = int(get_bits(dut_->job_o, kTok.attempts, 4));
-    const int paths = int(get_bits(dut_->job_o, kTok.paths, 4));
-    if (list_used != job.list || attempts != 1 || paths != int(job.ranks.size())) {
+    if (!cycles) {
       r.ok = false;
-      std::printf("  %s: list used %d, attempts %d, paths %d, expected %d, 1, %zu\n", job.name.c_str(), list_used,
-                  attempts, paths, job.list, job.ranks.size());
-    }
-    // without an interlock stall every charge is issued back to back
-    if (job.solo ? r.cycles != job.table_bound : r.cycles < job.table_bound) {
-      r.ok = false;
-      std::printf("  %s: decode cycles %u, bound %" PRIu64 "%s\n", job.name.c_str(), r.cycles,
-                  job.table_bound, job.solo ? "" : " or more");
+      std::printf("  %s: token %d with decode cycles %u, expected %" PRIu64 " to %" PRIu64 "\n", job.name.c_str(), k + 1,
+                  r.cycles, low, high);
     }
   }
 
-  void check_codeword(const Job& job, const std::vector<std::vector<uint8_t>>& ranks,
-                      const std::vector<std::vector<uint64_t>>& got, Result& r) {
+  void check_codeword(const Job& job, int k, const std::vector<std::vector<uint64_t>>& got, Result& r) {
+    const Attempt& attempt = job.attempts[size_t(k)];
     const int length = 1 << job.n;
-    for (size_t rank = 0; rank < ranks.size(); ++rank) {
-      const std::vector<uint8_t>& expect = ranks[rank];
+    for (size_t rank = 0; rank < attempt.ranks.size(); ++rank) {
+      const std::vector<uint8_t>& expect = attempt.ranks[rank];
       int errors = 0, first = -1;
       for (int i = 0; i < length; ++i) {
         if (int((got[rank][i / kLanes] >> (i % kLanes)) & 1) != expect[i]) {
@@ -433,9 +517,9 @@ class Bench {
       }
       if (errors) {
         r.ok = false;
-        std::printf("  %s: rank %zu of %zu (metric %u): %d codeword bits differ, first at %d\n", job.name.c_str(),
-                    rank, ranks.size(), job.metrics.empty() || &ranks != &job.ranks ? 0u : job.metrics[rank], errors,
-                    first);
+        std::printf("  %s: attempt %d, rank %zu of %zu (metric %u): %d codeword bits differ, first at %d\n",
+                    job.name.c_str(), k + 1, rank, attempt.ranks.size(),
+                    attempt.metrics.empty() ? 0u : attempt.metrics[rank], errors, first);
       }
     }
   }
@@ -499,6 +583,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t last_run_cycles_ = 0;
   uint64_t held_back_ = 0;
+  uint64_t early_starts_ = 0;
   const Job* rec_job_ = nullptr;
   const Job* buf_job_[2] = {nullptr, nullptr};
   uint64_t rec_pipe_[2] = {0, 0};
@@ -595,28 +680,60 @@ struct Suite {
     for (int s = 0; s < kSlots; ++s) job.order[s] = s;
     for (int s = kSlots - 1; s > 0; --s) std::swap(job.order[s], job.order[rng.below(s + 1)]);
     job.channel = channel;
-    if (list == 1) {
-      job.expect = pcp::decode_l1(channel, job.records, n);
-      job.ranks = {job.expect};
-    } else {
-      const pcp::ListResult result = pcp::decode_list(channel, job.records, n, list);
-      job.ranks = result.codewords;
-      job.metrics = result.metrics;
-      job.expect = job.ranks.front();
-    }
-    job.table_bound = table_bound(job.records, n, list);
+    // the buffer of a job without patterns shows ranked positions too, which must stay unused
+    job.ranked = pcp::chase_rank(channel, n, 1 << n, false, kChaseT);
+    job.attempts = {attempt(job, channel, list, -1)};
+    job.ranks = job.attempts[0].ranks;
+    job.expect = job.ranks.front();
+    job.table_bound = job.attempts[0].bound;
     job.model_bound = job.table_bound;
     return job;
   }
 
-  // the descriptor's list size is Lmax; the ranks are those of the retry
+  static Attempt attempt(const Job& job, const std::vector<int8_t>& channel, int list, int pattern) {
+    Attempt a;
+    a.list = list;
+    a.pattern = pattern;
+    if (list == 1) {
+      a.ranks = {pcp::decode_l1(channel, job.records, job.n)};
+    } else {
+      const pcp::ListResult result = pcp::decode_list(channel, job.records, job.n, list);
+      a.ranks = result.codewords;
+      a.metrics = result.metrics;
+    }
+    a.bound = table_bound(job.records, job.n, list);
+    return a;
+  }
+
+  // the descriptor's list size is Lmax; the first attempt runs at L = 1, and the retry at Lmax
   Job make_adaptive(pcp::Rng& rng, const std::string& name, int n, const std::vector<uint8_t>& frozen,
                     const std::vector<int8_t>& channel, int list, bool retry) {
     Job job = make(rng, name, n, frozen, channel, list);
     job.adaptive = true;
-    job.retry = retry;
-    job.first = pcp::decode_l1(channel, job.records, n);
-    job.first_bound = table_bound(job.records, n, 1);
+    job.crc_len = 8;
+    job.attempts = {attempt(job, channel, 1, -1)};
+    if (retry) job.attempts.push_back(attempt(job, channel, list, -1));
+    job.ranks = job.attempts.back().ranks;
+    job.expect = job.ranks.front();
+    return job;
+  }
+
+  // a job with T and P whose selector model runs the given number of patterns; fewer than P
+  // means that the last one passed, and none that the last regular attempt passed
+  Job make_chase(pcp::Rng& rng, const std::string& name, int n, const std::vector<uint8_t>& frozen,
+                 const std::vector<int8_t>& channel, int list, bool adaptive, int t, int p, int patterns) {
+    Job job = adaptive ? make_adaptive(rng, name, n, frozen, channel, list, true) : make(rng, name, n, frozen, channel, list);
+    job.crc_len = 1 + int(rng.below(24));
+    job.chase_t = t;
+    job.chase_p = p;
+    const int length = 1 << n;
+    const int e = t + int(rng.below(uint32_t(length - t + 1)));
+    job.ranked = pcp::chase_rank(channel, n, e, rng.below(2) == 1, t);
+    for (int j = 0; j < patterns; ++j) {
+      job.attempts.push_back(attempt(job, pcp::chase_apply(channel, job.ranked, j), job.attempts.back().list, j));
+    }
+    job.ranks = job.attempts.back().ranks;
+    job.expect = job.ranks.front();
     return job;
   }
 
@@ -635,8 +752,9 @@ struct Suite {
 uint64_t watchdog_for(const std::vector<Job>& jobs) {
   uint64_t cycles = 2000;
   for (const auto& j : jobs) {
-    cycles += 4 * (j.table_bound + j.first_bound) + 4 * (j.ranks.size() + 1) * ((uint64_t(1) << j.n) / kLanes + 1) +
-              500;
+    for (const auto& a : j.attempts) {
+      cycles += 4 * a.bound + 4 * (a.ranks.size() + 1) * ((uint64_t(1) << j.n) / kLanes + 1) + 500;
+    }
   }
   return cycles;
 }
@@ -1021,13 +1139,170 @@ int main(int argc, char** argv) {
                                              std::to_string(list),
                                     n, frozen, random_llrs(rng, n, 1), list, true);
       if (i % 4 == 0) {
-        job.abort_between = true;
+        job.abort_between = 0;
       } else {
-        job.abort_in_retry = int(rng.below(uint32_t(job.table_bound)));
+        job.abort_in = 1;
+        job.abort_in_after = int(rng.below(uint32_t(job.table_bound)));
       }
       job.solo = false;
       jobs.push_back(job);
       Job after = suite.make(rng, "after adaptive abort " + std::to_string(i), n, random_mask(rng, n, 128),
+                             random_llrs(rng, n, 0), 1 << rng.below(4));
+      after.solo = false;
+      jobs.push_back(after);
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // pattern attempts at every list size on noisy frames, alone, so decode cycles sum exactly
+  {
+    int changed = 0, patterns_run = 0;
+    for (int list : {1, 2, 4, 8}) {
+      std::vector<Job> jobs;
+      const int count = quick ? 3 : 8;
+      const int top = list == 1 ? std::min(kNMaxLog2, 11) : std::min(list_n_max(list), 9);
+      for (int i = 0; i < count; ++i) {
+        const int n = kNMinLog2 + int(rng.below(uint32_t(top - kNMinLog2 + 1)));
+        const int k = 1 + int(rng.below((1u << n) - 1));
+        const int t = 1 + int(rng.below(kChaseT));
+        const int p = 1 + int(rng.below(std::min(1u << t, n > 7 ? 12u : 64u)));
+        // every third job runs out of patterns, the others pass at a random one or before any
+        const int patterns = i % 3 == 0 ? p : int(rng.below(uint32_t(p)));
+        const bool adaptive = list > 1 && i % 2 == 1;
+        const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+        Job job = suite.make_chase(rng,
+                                   std::string(adaptive ? "chase adaptive" : "chase") + " T=" + std::to_string(t) +
+                                       " P=" + std::to_string(p) + " run " + std::to_string(patterns) +
+                                       " n=" + std::to_string(n) + " L=" + std::to_string(list),
+                                   n, code, noisy_codeword(rng, code, 0.5 * rng.below(5)), list, adaptive, t, p,
+                                   patterns);
+        const size_t regular = adaptive ? 1 : 0;
+        for (size_t a = regular + 1; a < job.attempts.size(); ++a) {
+          ++patterns_run;
+          changed += job.attempts[a].ranks.front() != job.attempts[regular].ranks.front();
+        }
+        jobs.push_back(job);
+      }
+      run_set(bench, suite, jobs, true);
+    }
+    // a pattern that decodes as the regular attempt did cannot show a missing override
+    if (changed == 0) {
+      ++suite.failed;
+      std::printf("  chase: no pattern changed the decoded codeword, the override went untested\n");
+    } else {
+      ++suite.passed;
+      std::printf("core: chase: %d of %d patterns decoded another codeword than their regular attempt\n", changed,
+                  patterns_run);
+    }
+  }
+
+  // every attempt a job can have: the adaptive retry and 64 patterns, and 64 patterns at L = 1
+  {
+    std::vector<Job> jobs;
+    const int n = kNMinLog2;
+    const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, 16, 2.0);
+    jobs.push_back(suite.make_chase(rng, "chase 66 attempts n=32 L=2", n, code, noisy_codeword(rng, code, 0.0), 2, true,
+                                    kChaseT, 64, 64));
+    jobs.push_back(suite.make_chase(rng, "chase 65 attempts n=32 L=1", n, code, noisy_codeword(rng, code, 0.0), 1, false,
+                                    kChaseT, 64, 64));
+    run_set(bench, suite, jobs, true);
+  }
+
+  // decisions at the hand-off, so that a pattern starts while the selector still reads the
+  // codeword of the attempt before it, and waits for the release to write partial sums
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 6 : 16;
+    for (int i = 0; i < count; ++i) {
+      const int list = 1 << rng.below(4);
+      const int top = list == 1 ? std::min(kNMaxLog2, 11) : std::min(list_n_max(list), 9);
+      const int n = kNMinLog2 + int(rng.below(uint32_t(top - kNMinLog2 + 1)));
+      const int t = 1 + int(rng.below(kChaseT));
+      const int p = 1 + int(rng.below(std::min(1u << t, 8u)));
+      const std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+      Job job = suite.make_chase(rng,
+                                 "chase early decision " + std::to_string(i) + " n=" + std::to_string(n) + " L=" +
+                                     std::to_string(list),
+                                 n, frozen, random_llrs(rng, n, int(rng.below(4))), list, list > 1 && i % 3 == 0, t,
+                                 p, int(rng.below(uint32_t(p + 1))));
+      job.early_decision = true;
+      job.read_delay = int(rng.below(3)) == 0 ? int(rng.below(300)) : 0;
+      job.solo = false;
+      jobs.push_back(job);
+    }
+    const uint64_t early_before = bench.early_starts();
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
+    suite.tally(jobs, results, false);
+    const uint64_t early = bench.early_starts() - early_before;
+    if (early == 0) {
+      ++suite.failed;
+      std::printf("  chase early decision: no attempt started before the codeword release, the hold went untested\n");
+    } else {
+      ++suite.passed;
+      std::printf("core: chase early decision: %" PRIu64 " attempts started before the codeword release\n", early);
+    }
+  }
+
+  // Chase jobs and jobs without patterns back to back on the two buffers, switching N, each
+  // next job entering as soon as the Chase job ends while its last codeword is still read
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 10 : 30;
+    for (int i = 0; i < count; ++i) {
+      const int list = 1 << rng.below(4);
+      const int top = list == 1 ? std::min(kNMaxLog2, 11) : std::min(list_n_max(list), 10);
+      int n = kNMinLog2 + int(rng.below(uint32_t(top - kNMinLog2 + 1)));
+      if (!jobs.empty() && n == jobs.back().n) n = n == kNMinLog2 ? n + 1 : n - 1;
+      const std::string name = "chase back to back " + std::to_string(i) + " n=" + std::to_string(n) + " L=" +
+                               std::to_string(list);
+      const std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+      const std::vector<int8_t> channel = random_llrs(rng, n, int(rng.below(4)));
+      Job job;
+      if (i % 2 == 0 || rng.below(4) == 0) {
+        const int t = 1 + int(rng.below(kChaseT));
+        const int p = 1 + int(rng.below(std::min(1u << t, 6u)));
+        job = suite.make_chase(rng, name + " T=" + std::to_string(t), n, frozen, channel, list, false, t, p,
+                               int(rng.below(uint32_t(p + 1))));
+      } else {
+        job = suite.make(rng, name, n, frozen, channel, list);
+      }
+      job.read_delay = int(rng.below(4)) == 0 ? int(rng.below(200)) : 0;
+      job.solo = false;
+      jobs.push_back(job);
+    }
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
+    suite.tally(jobs, results, false);
+  }
+
+  // aborts in a pattern attempt and between two attempts, each followed by a plain job
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 6 : 16;
+    for (int i = 0; i < count; ++i) {
+      const int list = 1 << (i % 4);
+      const int n = std::min(8, list_n_max(std::max(list, 2)));
+      const int t = 2 + int(rng.below(kChaseT - 1));
+      const int p = 2 + int(rng.below((1u << t) - 1));
+      const bool adaptive = list > 1 && i % 3 == 1;
+      const int patterns = 1 + int(rng.below(uint32_t(std::min(p, 6))));
+      const std::vector<uint8_t> frozen = random_mask(rng, n, 110);
+      Job job = suite.make_chase(rng,
+                                 "chase abort " + std::to_string(i) + " n=" + std::to_string(n) + " L=" +
+                                     std::to_string(list),
+                                 n, frozen, random_llrs(rng, n, 1), list, adaptive, t, p, patterns);
+      const int first_pattern = adaptive ? 2 : 1;
+      const int last = int(job.attempts.size()) - 1;
+      if (i % 4 == 3 && last > first_pattern) {
+        job.abort_between = first_pattern + int(rng.below(uint32_t(last - first_pattern)));
+        job.name += " between";
+      } else {
+        job.abort_in = first_pattern + int(rng.below(uint32_t(last - first_pattern + 1)));
+        job.abort_in_after = int(rng.below(uint32_t(job.attempts[size_t(job.abort_in)].bound)));
+        job.name += " in pattern " + std::to_string(job.attempts[size_t(job.abort_in)].pattern);
+      }
+      job.solo = false;
+      jobs.push_back(job);
+      Job after = suite.make(rng, "after chase abort " + std::to_string(i), n, random_mask(rng, n, 128),
                              random_llrs(rng, n, 0), 1 << rng.below(4));
       after.solo = false;
       jobs.push_back(after);

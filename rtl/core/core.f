@@ -1,5 +1,6 @@
 rtl/core/pcp_core_pkg.sv
 rtl/core/pcp_dec_seq.sv
+rtl/core/pcp_chase.sv
 rtl/core/pcp_pe_array.sv
 rtl/core/pcp_node_rate1.sv
 rtl/core/pcp_node_rep.sv

@@ -38,15 +38,12 @@ module pcp_dec_core
   output logic [LANES-1:0]                cw_rd_data_o,
   input  logic                            sel_release_i,
 
-  // adaptive decision of the selector on a first attempt
+  // decision of the selector on a further attempt of the held job
   input  logic                            decide_valid_i,
   output logic                            decide_ready_o,
   input  logic                            decide_retry_i,
   input  chase_tag_t                      decide_tag_i
 );
-
-  logic unused_chase;
-  assign unused_chase = ^{ch_rank_i, decide_tag_i};
 
   typedef enum logic [1:0] {
     CORE_IDLE   = 2'd0,
@@ -63,18 +60,19 @@ module pcp_dec_core
   logic        out_load;
   logic        job_take;
 
-  // an adaptive job keeps the core from its first attempt until the selector decides
-  logic                       can_retry;
+  // a job that can need another attempt keeps the core until the selector decides
+  logic                       crc_on;
+  logic                       more;
   logic                       retry_go;
   logic                       retry_start;
-  logic                       again_q;
   logic [31:0]                cycles_sum;
 
-  // sequencer start, a new job or the retry of the held one
+  // sequencer start, a new job or a further attempt of the held one
   list_log2_t                 start_list_log2;
   logic [3:0]                 start_n_log2;
   logic [PROF_SLOTS-1:0][1:0] start_order;
   logic                       start_buf;
+  chase_tag_t                 start_tag;
 
   // the codeword of the last decoded job stays readable until the selector releases it
   logic        cw_busy_q;
@@ -86,6 +84,10 @@ module pcp_dec_core
   logic        seq_aborted;
   logic [31:0] seq_cycles;
   spine_t      seq_spine;
+
+  // channel reads through the pattern override
+  chase_tag_t                      ch_rd_tag;
+  logic [1:0][LANES-1:0][CH_W-1:0] ch_data;
 
   // list decoding
   list_log2_t        job_list_log2;
@@ -149,8 +151,12 @@ module pcp_dec_core
   assign job_list_log2 = (LIST_EN && !job_i.job.flags.adaptive) ?
                          list_log2_of(job_i.job.list_size) : '0;
 
-  assign can_retry   = LIST_EN && job_q.job.flags.adaptive && !again_q;
-  assign retry_go    = LIST_EN && (state_q == CORE_WAIT) && decide_valid_i && decide_retry_i;
+  // further attempts of the held job
+  assign crc_on      = (job_q.job.crc_len != '0);
+  assign more        = attempt_follows(job_q.status, job_q.job.flags.adaptive, crc_on,
+                                       job_q.job.flags.chase_t, job_q.job.flags.chase_p,
+                                       job_q.attempts, job_q.chase.ran, job_q.chase.pattern);
+  assign retry_go    = (state_q == CORE_WAIT) && decide_valid_i && decide_retry_i;
   assign retry_start = retry_go && !abort_i[job_q.job.id];
   assign cycles_sum  = (job_q.decode_cycles > ~seq_cycles) ? '1 : job_q.decode_cycles + seq_cycles;
 
@@ -158,7 +164,16 @@ module pcp_dec_core
   assign start_n_log2    = retry_start ? job_q.job.n_log2 : job_i.job.n_log2;
   assign start_order     = retry_start ? job_q.prof.order : job_i.prof.order;
   assign start_buf       = retry_start ? job_q.buf_id : job_i.buf_id;
-  assign start_list_log2 = retry_start ? list_log2_of(job_q.job.list_size) : job_list_log2;
+  assign start_tag       = retry_start ? decide_tag_i : '0;
+
+  // the adaptive retry runs at Lmax, and every pattern at the list size of the attempt before it
+  always_comb begin
+    start_list_log2 = job_list_log2;
+    if (retry_start) begin
+      start_list_log2 = decide_tag_i.en ?
+        list_log2_q : (LIST_EN ? list_log2_of(job_q.job.list_size) : '0);
+    end
+  end
 
   // the codeword port latches the path order, so it must have settled
   assign out_load    = (state_q == CORE_OUT) && (!out_valid_q || job_ready_i)
@@ -169,7 +184,6 @@ module pcp_dec_core
       state_q     <= CORE_IDLE;
       job_q       <= '0;
       list_log2_q <= '0;
-      again_q     <= 1'b0;
       out_valid_q <= 1'b0;
       out_ok_q    <= 1'b0;
       out_q       <= '0;
@@ -179,11 +193,14 @@ module pcp_dec_core
       unique case (state_q)
         CORE_IDLE: begin
           if (job_take) begin
-            job_q   <= job_i;
-            again_q <= 1'b0;
+            job_q <= job_i;
             if (seq_start) begin
-              list_log2_q <= job_list_log2;
-              state_q     <= CORE_DECODE;
+              job_q.attempts      <= attempts_t'(1);
+              job_q.list_used     <= 4'd1 << job_list_log2;
+              job_q.chase         <= '0;
+              job_q.decode_cycles <= '0;
+              list_log2_q         <= job_list_log2;
+              state_q             <= CORE_DECODE;
             end else begin
               if (job_i.status == ST_OK) begin
                 job_q.status <= ST_ABORTED;
@@ -194,10 +211,8 @@ module pcp_dec_core
         end
         CORE_DECODE: begin
           if (seq_done) begin
-            job_q.decode_cycles <= again_q ? cycles_sum : seq_cycles;
-            job_q.list_used     <= 4'd1 << list_log2_q;
+            job_q.decode_cycles <= cycles_sum;
             job_q.paths         <= 4'(active);
-            job_q.attempts      <= again_q ? attempts_t'(2) : attempts_t'(1);
             if (seq_aborted) begin
               job_q.status <= ST_ABORTED;
             end
@@ -206,13 +221,18 @@ module pcp_dec_core
         end
         CORE_OUT: begin
           if (out_load) begin
-            state_q <= (job_q.status == ST_OK && can_retry) ? CORE_WAIT : CORE_IDLE;
+            state_q <= more ? CORE_WAIT : CORE_IDLE;
           end
         end
         CORE_WAIT: begin
           if (retry_start) begin
+            job_q.attempts  <= job_q.attempts + 1'b1;
+            job_q.list_used <= 4'd1 << start_list_log2;
+            if (decide_tag_i.en) begin
+              job_q.chase.ran     <= 1'b1;
+              job_q.chase.pattern <= decide_tag_i.j;
+            end
             list_log2_q <= start_list_log2;
-            again_q     <= 1'b1;
             state_q     <= CORE_DECODE;
           end else if (retry_go) begin
             job_q.status <= ST_ABORTED;
@@ -259,6 +279,7 @@ module pcp_dec_core
     .list_log2_i   (start_list_log2),
     .order_i       (start_order),
     .buf_i         (start_buf),
+    .tag_i         (start_tag),
     .abort_i       (seq_abort),
     .hold_i        (cw_busy_q),
     .busy_o        (seq_busy),
@@ -277,6 +298,7 @@ module pcp_dec_core
     .ch_rd_en_o    (ch_rd_en_o),
     .ch_rd_buf_o   (ch_rd_buf_o),
     .ch_rd_addr_o  (ch_rd_addr_o),
+    .ch_rd_tag_o   (ch_rd_tag),
     .beat_c1_o     (beat_c1),
     .beat_c2_o     (beat_c2),
     .beat_c3_o     (beat_c3),
@@ -336,6 +358,20 @@ module pcp_dec_core
     end
   end
 
+  // root reads see the pattern of their own attempt, on their own buffer
+  pcp_chase u_chase (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rd_en_i     (ch_rd_en_o),
+    .rd_buf_i    (ch_rd_buf_o),
+    .rd_addr_i   (ch_rd_addr_o),
+    .rd_n_log2_i (beat_c1.stage),
+    .rd_tag_i    (ch_rd_tag),
+    .rank_i      (ch_rank_i),
+    .rd_data_i   (ch_rd_data_i),
+    .rd_data_o   (ch_data)
+  );
+
   pcp_pe_array u_pe_array (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -345,7 +381,7 @@ module pcp_dec_core
     .beat_c4_i (beat_c4),
     .sram_a_i  (sram_a),
     .sram_b_i  (sram_b),
-    .ch_i      (ch_rd_data_i),
+    .ch_i      (ch_data),
     .reg_a_i   (reg_a),
     .reg_b_i   (reg_b),
     .beta_i    (beta),
@@ -472,18 +508,33 @@ module pcp_dec_core
               rst_ni)
   `PCP_ASSERT(n_supported_a, !seq_start || start_n_log2 >= 4'(N_MIN_LOG2), clk_i, rst_ni)
 
-  // adaptive hold and retry
+  // hold and further attempts
   `PCP_ASSERT(decide_when_waiting_a, !decide_valid_i || state_q == CORE_WAIT, clk_i, rst_ni)
   `PCP_ASSERT(hold_keeps_next_job_out_a, !(state_q == CORE_WAIT && (job_ready_o || job_take)),
               clk_i, rst_ni)
-  `PCP_ASSERT(wait_only_adaptive_a, state_q != CORE_WAIT || (can_retry && job_q.status == ST_OK),
+  `PCP_ASSERT(wait_only_when_attempt_follows_a, state_q != CORE_WAIT || more, clk_i, rst_ni)
+  `PCP_ASSERT(decide_tag_agrees_a, !retry_go || decide_tag_i == next_attempt(
+              job_q.job.flags.adaptive, job_q.job.flags.chase_t, job_q.attempts, job_q.chase.ran,
+              job_q.chase.pattern), clk_i, rst_ni)
+  `PCP_ASSERT(adaptive_retry_at_list_size_a,
+              !retry_start || decide_tag_i.en || start_list_log2 != '0, clk_i, rst_ni)
+  `PCP_ASSERT(attempts_within_max_a, !retry_go || job_q.attempts < attempts_t'(ATTEMPTS_MAX),
               clk_i, rst_ni)
-  `PCP_ASSERT(retry_at_list_size_a, !retry_start || start_list_log2 != '0, clk_i, rst_ni)
-  `PCP_ASSERT(retry_once_a, !retry_go || !again_q, clk_i, rst_ni)
-  `PCP_ASSERT(retry_after_release_a, !retry_start || !cw_busy_q, clk_i, rst_ni)
-  `PCP_COVER(retry_start_c, retry_start, clk_i, rst_ni)
+  `PCP_COVER(retry_start_c, retry_start && !decide_tag_i.en, clk_i, rst_ni)
+  `PCP_COVER(pattern_start_c, retry_start && decide_tag_i.en, clk_i, rst_ni)
   `PCP_COVER(retry_aborted_before_start_c, retry_go && !retry_start, clk_i, rst_ni)
-  `PCP_COVER(abort_in_retry_c, seq_done && seq_aborted && again_q, clk_i, rst_ni)
+  `PCP_COVER(abort_in_retry_c, seq_done && seq_aborted && job_q.attempts == attempts_t'(2), clk_i,
+             rst_ni)
+  `PCP_COVER(abort_in_pattern_c, seq_done && seq_aborted && job_q.chase.ran, clk_i, rst_ni)
+  `PCP_COVER(pattern_before_release_c, retry_start && decide_tag_i.en && cw_busy_q, clk_i, rst_ni)
+
+  // pattern override
+  `PCP_ASSERT(channel_read_of_own_buffer_a, !ch_rd_en_o || ch_rd_buf_o == job_q.buf_id, clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    override_of_own_pattern_a,
+    !(ch_rd_en_o && ch_rd_tag.en) || (job_q.chase.ran && ch_rd_tag.j == job_q.chase.pattern && ch_rd_tag.t == job_q.job.flags.chase_t && ch_rd_tag.t != '0),
+    clk_i, rst_ni)
   `PCP_COVER(decode_while_read_c, seq_busy && cw_active, clk_i, rst_ni)
   `PCP_COVER(abort_in_decode_c, seq_done && seq_aborted, clk_i, rst_ni)
   `PCP_COVER(abort_in_list_c, seq_abort && list_busy, clk_i, rst_ni)

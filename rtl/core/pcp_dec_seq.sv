@@ -13,6 +13,7 @@ module pcp_dec_seq
   input  list_log2_t                 list_log2_i,
   input  logic [PROF_SLOTS-1:0][1:0] order_i,
   input  logic                       buf_i,
+  input  chase_tag_t                 tag_i,
   input  logic                       abort_i,
   input  logic                       hold_i,
   output logic                       busy_o,
@@ -37,6 +38,7 @@ module pcp_dec_seq
   output logic                       ch_rd_en_o,
   output logic                       ch_rd_buf_o,
   output logic [CH_ADDR_W-1:0]       ch_rd_addr_o,
+  output chase_tag_t                 ch_rd_tag_o,
 
   // issued beats, one register per pipeline cycle
   output beat_ctl_t                  beat_c1_o,
@@ -79,6 +81,7 @@ module pcp_dec_seq
   logic                              list_q;
   logic [PROF_SLOTS-1:0][1:0]        order_q;
   logic                              buf_q;
+  chase_tag_t                        tag_q;
   logic                              aborted_q;
   logic                              started_q;
   logic [31:0]                       cycles_q;
@@ -178,6 +181,7 @@ module pcp_dec_seq
       list_log2_q <= '0;
       order_q     <= '0;
       buf_q       <= 1'b0;
+      tag_q       <= '0;
       aborted_q   <= 1'b0;
       started_q   <= 1'b0;
       cycles_q    <= '0;
@@ -189,6 +193,7 @@ module pcp_dec_seq
         list_log2_q <= list_log2_i;
         order_q     <= order_i;
         buf_q       <= buf_i;
+        tag_q       <= tag_i;
         aborted_q   <= 1'b0;
         started_q   <= 1'b0;
         cycles_q    <= '0;
@@ -575,6 +580,7 @@ module pcp_dec_seq
   assign ch_rd_en_o   = beat_c1_q.valid && (beat_c1_q.src == SRC_CH);
   assign ch_rd_buf_o  = buf_q;
   assign ch_rd_addr_o = CH_ADDR_W'(beat_c1_q.rd_addr);
+  assign ch_rd_tag_o  = tag_q;
 
   `PCP_ASSERT(rec_fifo_room_a,
               !(fetch_pipe_q[RAM_RD_LAT-1] && state_q != SEQ_IDLE) || rec_fifo_ready, clk_i, rst_ni)
@@ -587,6 +593,11 @@ module pcp_dec_seq
     !issue || next_pop_q || (cand_op == OP_F && cand_stage >= stage_t'(2)) || (cand_op inside {OP_RATE0, OP_RATE1} && cand_stage >= stage_t'(1)) || (cand_op == OP_REP && cand_stage >= stage_t'(1)) || (cand_op == OP_SPC && cand_stage >= stage_t'(2)) || (cand_op == OP_REPSPC && cand_stage == stage_t'(3)) || (cand_op == OP_LEAF_IF && cand_stage == stage_t'(1)),
     clk_i, rst_ni)
   `PCP_ASSERT(start_idle_a, !start_i || state_q == SEQ_IDLE, clk_i, rst_ni)
+  `PCP_ASSERT(channel_read_in_attempt_a, !ch_rd_en_o || state_q != SEQ_IDLE, clk_i, rst_ni)
+  `PCP_ASSERT(tag_held_in_attempt_a, !(state_q != SEQ_IDLE && $past(state_q)
+              != SEQ_IDLE) || $stable(tag_q), clk_i, rst_ni)
+  `PCP_ASSERT(buffer_held_in_attempt_a, !(state_q != SEQ_IDLE && $past(state_q)
+              != SEQ_IDLE) || $stable(buf_q), clk_i, rst_ni)
   `PCP_ASSERT(
     list_phase_on_time_a,
     !(state_q == SEQ_RUN && list_q && list_busy_i && cur_valid_q && cur_beat_q != cur_beats_q),
