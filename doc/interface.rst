@@ -194,10 +194,12 @@ transfers before and after it on the same client complete with their own
 status.
 
 A failed read transfer reaches its client as the last beat, which carries
-the status and no data. The DMA presents that beat once the transfer's
-bursts in flight have returned and the beats it held for the client have
-been discarded, and the beat then takes the place of any beat that the
-client had not yet accepted. A failed write transfer reaches its client as
+the status and no data. The DMA presents that beat no later than 4 cycles
+after the last beat of the transfer's bursts and list entry reads in flight
+has been taken at the master port, whatever beats it still holds for the
+client, and the beat takes the place of any beat that the client had not yet
+accepted. The held beats are discarded after it, and the client's next
+transfer waits until they are. A failed write transfer reaches its client as
 its done report. A response other than OKAY to a burst or a list entry
 raises the error of the job or ring that owns the transfer no later than 8
 cycles after that last beat or done report is first valid at the client
@@ -921,9 +923,8 @@ A failed transfer and an abort of the same job are settled by the first one
 raised, and an error raised in the same cycle as the abort wins. The error
 is raised within the bound given in DMA clients, so an abort written after
 that bound has passed has no effect, and the job completes with the error's
-status (DMA_ERROR, or SG_ERROR for a list fault). An abort raised before the
-error ends the job ABORTED, and one written within the bound may end it
-either way.
+status (DMA_ERROR, or SG_ERROR for a list fault). An abort written earlier
+may end the job either way.
 
 An abort of a decode job with Chase post-processing follows the same rules.
 A job without ``COMBINE`` that is aborted between two attempts, or during a

@@ -103,6 +103,10 @@ struct Buffer {
   std::vector<Piece> pieces;  // where the bytes really are
   Fault fault = FAULT_NONE;
   int fault_beat = 0;  // first beat that fails
+  // as the dma does once nothing of the transfer is left in flight: the final beat goes out this
+  // many cycles after the request, in place of the beats not yet taken; -1 to wait for the beats
+  // ahead of it
+  int fault_delay = -1;
 };
 
 struct Job {
@@ -117,6 +121,8 @@ struct Job {
   bool abort_before = false;   // abort raised before the token is taken
   bool abort_at_wr_req = false; // abort raised while the write request waits for ready
   int abort_after_wb = -1;      // cycles after write-back starts to raise the abort
+  int abort_after_fault = -1;   // cycles after the failed read's final beat is first valid
+  uint64_t fault_cycle = 0;     // that first cycle, 0 before it
   uint64_t wb_cycle = 0;
   Fault wr_fault = FAULT_NONE;
   int id = -1;
@@ -233,6 +239,7 @@ class Bench {
     bool hold = false;       // no beat until the cancel wait ends
     Job* job = nullptr;
     int presented = 0;       // 0 none, 1 data beat, 2 final beat
+    uint64_t fail_at = 0;    // cycle from which the final beat replaces the others, 0 for none
   };
   ReadClient mask_rd_, pay_rd_;
   int rd_turn_ = 0;
@@ -269,6 +276,7 @@ class Bench {
       c.beats = std::min<size_t>(b.fault_beat, c.beats);
       c.final_status = b.fault == FAULT_DMA ? pcp::ST_DMA_ERROR : pcp::ST_SG_ERROR;
       c.final_separate = true;
+      if (b.fault_delay >= 0) c.fail_at = cycle_ + 1 + uint64_t(b.fault_delay);
     }
   }
 
@@ -276,6 +284,17 @@ class Bench {
   void present(ReadClient& c, W& beat, bool allow, bool& valid) {
     valid = false;
     c.presented = 0;
+    // a failure with nothing left in flight is held at the port until it is taken, whatever the
+    // shared data path does
+    if (c.busy && c.fail_at) {
+      if (cycle_ < c.fail_at && c.sent >= c.beats) return;
+      if (cycle_ >= c.fail_at) {
+        c.ended = true;
+        c.beats = c.sent;
+        allow = true;
+        if (!c.job->fault_cycle) c.job->fault_cycle = cycle_;
+      }
+    }
     if (!c.busy || !allow) return;
     if (c.hold && c.cancel_wait > 0) return;
     if (c.cancel_wait == 0 && !c.ended) {
@@ -500,6 +519,8 @@ class Bench {
     // aborts after a delay
     for (Job* j : inflight_) {
       bool late = !j->aborted && j->abort_after_wb >= 0 && j->wb_started && cycle_ >= j->wb_cycle + uint64_t(j->abort_after_wb);
+      late = late || (!j->aborted && j->abort_after_fault >= 0 && j->fault_cycle &&
+                      cycle_ >= j->fault_cycle + uint64_t(j->abort_after_fault));
       if (late || (j->abort_after >= 0 && !j->aborted && cycle_ >= j->accept_cycle + uint64_t(j->abort_after))) {
         j->aborted = true;
         j->abort_cycle = cycle_;
@@ -513,7 +534,7 @@ class Bench {
     bool mask_first = (rd_turn_ ^= 1);
     bool mv = false, pv = false;
     present(mask_rd_, d.mask_beat_i, rd_allow && (mask_first || !pay_rd_.busy), mv);
-    present(pay_rd_, d.pay_beat_i, rd_allow && !mv, pv);
+    present(pay_rd_, d.pay_beat_i, rd_allow && (!mv || (mask_rd_.presented == 2 && mask_rd_.fail_at)), pv);
     d.mask_beat_valid_i = mv;
     d.pay_beat_valid_i = pv;
     d.mask_req_ready_i = !mask_rd_.busy && !chance(knobs_.req_stall);
@@ -1369,6 +1390,50 @@ void test_early_end(Result& r, uint64_t seed, EarlyEnd cause, const std::string&
   report(r, std::string("early end, ") + early_end_name(cause) + ", " + setup, b, b.failures_ == 0);
 }
 
+// a read of the longest frame fails on an early burst, reported as the dma does once nothing of the
+// transfer is left in flight, while the frame ahead streams normally or is still being filled after
+// its own read failed at once. An abort raised 8 cycles after the final beat is first valid meets the
+// bound of the interface, where the error must already have been raised, and the frames either side
+// must encode exactly.
+void test_drained_fault(Result& r, uint64_t seed, bool mask) {
+  const int bound = 8;
+  const int m = kNMaxLog2;
+  Bench b(seed);
+  b.knobs_ = Knobs{0, 0, 0, 20, 40, 0, 0};
+  b.reset();
+  int rounds = 0, raced = 0;
+  for (bool ahead_failed : {false, true}) {
+    for (int delay : {10, 60, 150}) {
+      std::vector<Job*> list = add_sequence(b, {m, m, m, m}, -1);
+      Job* ahead = list[1];
+      Job* victim = list[2];
+      if (ahead_failed) {
+        Buffer& buf = mask ? ahead->mask_buf : ahead->pay_buf;
+        buf.fault = FAULT_DMA;
+        buf.fault_beat = 0;
+      }
+      Buffer& buf = mask ? victim->mask_buf : victim->pay_buf;
+      buf.fault = FAULT_DMA;
+      buf.fault_beat = int(b.rnd(3));
+      buf.fault_delay = delay;
+      victim->abort_after_fault = bound;
+      bool ok = b.run(400000);
+      rounds++;
+      if (!ok) break;
+      if (!victim->fault_cycle) {
+        b.fail("job " + std::to_string(victim->index) + ": failed read never reached the port");
+      } else if (victim->aborted && victim->abort_cycle < victim->done_cycle) {
+        raced++;
+      }
+    }
+  }
+  printf("  %d rounds, %d with the abort raised while the failed job was in flight\n", rounds, raced);
+  if (raced != rounds) b.fail("a failed job completed before the abort after the bound");
+  report(r, std::string("error at the port within 8 cycles, ") + (mask ? "mask" : "payload") + ", N=" +
+                std::to_string(1 << m),
+         b, b.failures_ == 0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1403,6 +1468,8 @@ int main(int argc, char** argv) {
       [&] { test_reset_in_flight(r, seed + 18); },
       [&] { test_write_error_overlap(r, seed + 19); },
       [&] { test_short_hidden_response(r, seed + 20); },
+      [&] { test_drained_fault(r, seed + 21, true); },
+      [&] { test_drained_fault(r, seed + 22, false); },
   };
   {
     const int m = kNMaxLog2;

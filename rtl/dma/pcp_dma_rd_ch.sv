@@ -71,6 +71,9 @@ module pcp_dma_rd_ch
   logic                buf_ready;
   logic                raw_pop;
   logic                drained;
+  logic [CREDIT_W-1:0] inflight_q;
+  logic                returned;
+  logic                closing;
 
   // realignment state
   burst_len_t    beat_index_q;
@@ -106,7 +109,7 @@ module pcp_dma_rd_ch
       if (start) begin
         busy_q   <= 1'b1;
         status_q <= ST_OK;
-      end else if (beat_valid_o && beat_ready_i && beat_o.last) begin
+      end else if (closing && drained) begin
         busy_q <= 1'b0;
       end
 
@@ -164,11 +167,14 @@ module pcp_dma_rd_ch
                          (credit_q >= burst_beats);
   assign burst_o       = split_burst;
 
+  // beats granted and not yet returned
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= CREDIT_W'(BUF_DEPTH);
+      credit_q   <= CREDIT_W'(BUF_DEPTH);
+      inflight_q <= '0;
     end else begin
-      credit_q <= credit_q - (burst_grant_i ? burst_beats : '0) + CREDIT_W'(raw_pop);
+      credit_q   <= credit_q - (burst_grant_i ? burst_beats : '0) + CREDIT_W'(raw_pop);
+      inflight_q <= inflight_q + (burst_grant_i ? burst_beats : '0) - CREDIT_W'(data_valid_i);
     end
   end
 
@@ -202,7 +208,11 @@ module pcp_dma_rd_ch
     .out_data_o  (raw)
   );
 
-  assign drained = (credit_q == CREDIT_W'(BUF_DEPTH)) && !shape_valid && walker_idle;
+  assign drained  = (credit_q == CREDIT_W'(BUF_DEPTH)) && !shape_valid && walker_idle;
+  assign returned = (inflight_q == '0) && walker_idle;
+
+  // the transfer stays open after its final beat until the beats still held are discarded
+  assign closing = final_sent_q && (!out_valid_q || beat_ready_i);
 
   assign low        = (beat_index_q == '0) ? shape.first_off : '0;
   assign high       = (beat_index_q == shape.len) ? shape.last_off : '1;
@@ -271,7 +281,12 @@ module pcp_dma_rd_ch
         out_valid_q  <= 1'b1;
         out_q        <= '{data: acc_q, bytes: 5'(fill_q), last: 1'b1, status: ST_OK};
         final_sent_q <= 1'b1;
-      end else if (busy_q && stopped && drained && !final_sent_q && out_free) begin
+      end
+
+      // The status beat goes out once nothing is left to arrive, while the beats still held are
+      // discarded, and replaces a data beat that the client has not taken, so that the error
+      // reaches a stalled client within a few cycles of the last response.
+      if (busy_q && stopped && returned && !final_sent_q) begin
         out_valid_q  <= 1'b1;
         out_q        <= '{data: '0, bytes: '0, last: 1'b1, status: status_q};
         final_sent_q <= 1'b1;
@@ -283,7 +298,9 @@ module pcp_dma_rd_ch
   assign beat_o       = out_q;
 
   `PCP_ASSERT_HANDSHAKE(req_hs_a, req_valid_i, req_ready_o, req_i, clk_i, rst_ni)
-  `PCP_ASSERT_HANDSHAKE(beat_hs_a, beat_valid_o, beat_ready_i, beat_o, clk_i, rst_ni)
+  `PCP_ASSERT(beat_hold_a, (beat_valid_o && !beat_ready_i) |=> beat_valid_o, clk_i, rst_ni)
+  `PCP_ASSERT(beat_stable_a, (beat_valid_o && !beat_ready_i) |=> ($stable(beat_o)
+                             || (beat_o.last && beat_o.status != ST_OK)), clk_i, rst_ni)
   `PCP_ASSERT(req_len_a, start |-> (req_i.len != '0), clk_i, rst_ni)
   `PCP_ASSERT(credit_range_a, credit_q <= CREDIT_W'(BUF_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT(shape_count_a, CREDIT_W'(shape_count) <= CREDIT_W'(BUF_DEPTH) - credit_q, clk_i,
@@ -296,6 +313,8 @@ module pcp_dma_rd_ch
   `PCP_ASSERT(fetch_grant_valid_a, fetch_grant_i |-> fetch_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(hold_a, hold_i |-> !(start || burst_grant_i || fetch_grant_i), clk_i, rst_ni)
   `PCP_ASSERT(idle_quiet_a, !busy_q |-> (drained && split_idle && !raw_valid), clk_i, rst_ni)
+  `PCP_ASSERT(inflight_range_a, inflight_q <= CREDIT_W'(BUF_DEPTH) - credit_q, clk_i, rst_ni)
+  `PCP_ASSERT(returned_data_a, (inflight_q == '0) |-> !data_valid_i, clk_i, rst_ni)
   `PCP_ASSERT(last_once_a, (beat_valid_o && beat_o.last) |-> final_sent_q, clk_i, rst_ni)
 
 endmodule

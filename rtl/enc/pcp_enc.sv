@@ -335,6 +335,10 @@ module pcp_enc
   `PCP_ASSERT_HANDSHAKE(wr_beat_hs_a, wr_beat_valid_o, wr_beat_ready_i, wr_beat_o, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(done_hs_a, done_valid_o, done_ready_i, done_o, clk_i, rst_ni)
   `PCP_ASSERT(wb_start_on_request_a, !wb_start_valid_o || wr_req_valid_o, clk_i, rst_ni)
+  `PCP_ASSERT(mask_error_raised_a, $past(mask_report.valid) |-> stopped[$past(mask_report.id)],
+              clk_i, rst_ni)
+  `PCP_ASSERT(pay_error_raised_a, $past(pay_report.valid) |-> stopped[$past(pay_report.id)], clk_i,
+              rst_ni)
   `PCP_ASSERT_KNOWN(done_valid_known_a, done_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -82,6 +82,8 @@ module pcp_enc_rd
   logic                 draining;
   logic                 padding;
   logic                 rec_done;
+  logic                 failed;
+  logic                 failed_seen_q;
   enc_report_t          report_q;
 
   // jobs in order
@@ -216,12 +218,18 @@ module pcp_enc_rd
     .count_o     ()
   );
 
+  // a failed transfer is reported from the port, ahead of the beats still queued for the job,
+  // because the data side may be held for a long time by the stream behind it
+  assign failed = beat_valid_i && beat_i.last && (beat_i.status != ST_OK);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      report_q <= '0;
+      failed_seen_q <= 1'b0;
+      report_q      <= '0;
     end else begin
-      report_q.valid  <= beat_take && beat_i.last && (beat_i.status != ST_OK);
-      report_q.id     <= rec_head.id;
+      failed_seen_q   <= failed && !(beat_take && beat_final);
+      report_q.valid  <= failed && !failed_seen_q;
+      report_q.id     <= xfer_id_q;
       report_q.status <= beat_i.status;
     end
   end
@@ -244,6 +252,9 @@ module pcp_enc_rd
               !(beat_valid_i && beat_i.last && beat_i.status == ST_OK) || (beat_i.bytes != '0),
               clk_i, rst_ni)
   `PCP_ASSERT(draining_is_transfer_a, !draining || xfer_busy_q, clk_i, rst_ni)
+  `PCP_ASSERT(failed_reported_a, (failed && !failed_seen_q) |=> report_q.valid, clk_i, rst_ni)
+  `PCP_ASSERT(failed_own_transfer_a, !(beat_take && beat_final) || (rec_head.id == xfer_id_q),
+              clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, beat_valid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(req_ready_known_a, req_ready_i, clk_i, rst_ni)
 

@@ -100,7 +100,9 @@ module pcp_prof_mask
   assign rd_beat_ready_o = (state_q == M_DATA) && !seen_last_q && (!have_beat_q || beat_done);
 
   logic beat_take;
-  assign beat_take = rd_beat_valid_i && rd_beat_ready_o;
+  logic beat_failed;
+  assign beat_take   = rd_beat_valid_i && rd_beat_ready_o;
+  assign beat_failed = rd_beat_valid_i && (rd_beat_i.status != ST_OK);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,13 +146,15 @@ module pcp_prof_mask
             killed_q    <= 1'b1;
             have_beat_q <= 1'b0;
           end
+          // a failed read is taken from the port, ahead of the words of the beat in hand
+          if (beat_failed && status_q == ST_OK) begin
+            status_q <= rd_beat_i.status;
+          end
           if (beat_take) begin
             if (rd_beat_i.last) begin
               seen_last_q <= 1'b1;
             end
-            if (rd_beat_i.status != ST_OK) begin
-              status_q <= rd_beat_i.status;
-            end else if (rd_beat_i.bytes != '0 && !abort_i && !killed_q) begin
+            if (rd_beat_i.status == ST_OK && rd_beat_i.bytes != '0 && !abort_i && !killed_q) begin
               have_beat_q <= 1'b1;
             end
           end
@@ -264,6 +268,8 @@ module pcp_prof_mask
 
   `PCP_ASSERT_HANDSHAKE(req_hs_a, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
   `PCP_ASSERT(start_idle_a, !start_i || state_q == M_IDLE, clk_i, rst_ni)
+  `PCP_ASSERT(failed_raised_a, (state_q == M_DATA && beat_failed) |=> (status_q != ST_OK), clk_i,
+              rst_ni)
   `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16, clk_i, rst_ni)
   `PCP_ASSERT(error_last_a, !beat_take || rd_beat_i.status == ST_OK || rd_beat_i.last, clk_i,
               rst_ni)
