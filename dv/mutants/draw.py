@@ -105,6 +105,7 @@ def candidates(path):
     ifdef = 0
     process = 0
     depth = 0
+    reset = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         code = line.split("//")[0]
         if comment or "/*" in code:
@@ -116,6 +117,12 @@ def candidates(path):
             ifdef -= 1
         opens = len(re.findall(r"\bbegin\b", code))
         closes = len(re.findall(r"\bend\b", code))
+        # the reset branch of a process, from its if to the end that closes it
+        if reset is not None and depth - closes <= reset:
+            reset = None
+        in_reset = reset is not None
+        if process and re.search(r"if \(!rst_ni\)", code):
+            reset = depth
         if re.match(r"\s*always(_ff|_comb|_latch)?\b", code):
             depth = opens - closes
             process = depth > 0
@@ -135,6 +142,9 @@ def candidates(path):
             control = bool(STATE.search(assignment.group(2)) or CONDITION.search(code[assignment.end():]))
         else:
             control = bool(CONDITION.search(code))
+        # a data register's reset value is never relied on, so a fault there cannot be caught
+        if in_reset and not control:
+            continue
         result.append((number, line, control))
     return result
 
