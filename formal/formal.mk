@@ -4,7 +4,7 @@
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_JOBS   ?= $(JOBS)
 FORMAL_SEED   ?= 1
-FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe dma_wr
+FORMAL_PROOFS := fifo dma_rr queue_track prof_cache dma_buf dma_rd_ch queue_cpl list llr_fe llr_rank dma_wr dma
 
 FORMAL_RTL_fifo        := rtl/common/pcp_fifo.sv
 FORMAL_RTL_dma_rr      := rtl/dma/pcp_dma_rr.sv
@@ -14,29 +14,57 @@ FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
 FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv \
                           rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv
 FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv \
-                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_fe.sv
+                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_fe.sv
+FORMAL_RTL_llr_rank    := rtl/fe/pcp_llr_rank.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rd_ch.sv
 FORMAL_RTL_dma_wr      := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_rr.sv rtl/dma/pcp_dma_wr_ch.sv \
                           rtl/dma/pcp_dma_wr.sv
+FORMAL_RTL_dma         := $(FORMAL_RTL_dma_wr) rtl/dma/pcp_dma_rd_ch.sv rtl/dma/pcp_dma_rd.sv \
+                          rtl/dma/pcp_dma.sv
 
-# the smallest builds: N = 32 with 8 lanes for the list manager, and N = 64 with the 16 lanes
-# that the front end needs
-FORMAL_DEFS_list   := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
-FORMAL_DEFS_llr_fe := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
+# two clients beside their DMA write channel, with the units' own assertions compiled out because
+# every other input is free
+FORMAL_PROOFS           += comb_wb_req cpl_beats
+FORMAL_RTL_comb_wb_req  := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
+                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_wr_ch.sv rtl/fe/pcp_comb_wb.sv
+FORMAL_RTL_cpl_beats    := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \
+                           rtl/dma/pcp_dma_split.sv rtl/dma/pcp_dma_wr_ch.sv rtl/regs/pcp_queue_cpl.sv
+FORMAL_DEFS_comb_wb_req := +define+SYNTHESIS
+FORMAL_DEFS_cpl_beats   := +define+SYNTHESIS
+
+# the profile walk alone, its end proved at both geometries
+FORMAL_PROOFS           += prof_flush
+FORMAL_RTL_prof_flush   := rtl/prof/pcp_prof_pkg.sv rtl/common/pcp_fifo.sv rtl/prof/pcp_prof_walk.sv
+FORMAL_DEFS_prof_flush  := +define+SYNTHESIS
+FORMAL_TASKS_prof_flush := prove prove_pnr cover
+
+# the pattern override alone, read at N = 32 with 16 lanes in a build of N_MAX = 64 so that each
+# half is one word. Its induction step is proved with bitwuzla, because yices did not close it
+# within 15 minutes.
+FORMAL_PROOFS     += chase
+FORMAL_RTL_chase  := rtl/core/pcp_core_pkg.sv rtl/core/pcp_chase.sv
+FORMAL_DEFS_chase := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
+
+# the smallest builds: N = 32 with 8 lanes for the list manager, N = 64 with the 16 lanes that
+# the front end needs, and two chunks of N = 32 for the ranking
+FORMAL_DEFS_list     := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+FORMAL_DEFS_llr_fe   := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
+FORMAL_DEFS_llr_rank := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=16
 
 # the list manager proves the survivor order first, and its other properties assume it. The
 # leaf-slot operands selected ahead of the candidate load are proved apart, with boolector, which
 # closes that proof where yices runs out of time.
 FORMAL_TASKS_list := prove_sort prove_paths prove_select cover
 
-# the write side closes only as a bounded proof
+# the write side and the hold of combining reads close only as bounded proofs
 FORMAL_TASKS_dma_wr := bmc cover
+FORMAL_TASKS_dma    := bmc cover
 
 # the longest tasks start first, so that under -j the short ones fill in beside them
-FORMAL_LONGEST     := dma_wr.cover list.prove_sort dma_wr.bmc
+FORMAL_LONGEST     := list.prove_sort dma.cover dma_wr.bmc dma.bmc dma_wr.cover
 FORMAL_TASKS       := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
                         $(proof).$(task)))
 FORMAL_RESULTS     := $(patsubst %,$(FORMAL_BUILD)/%.result,$(foreach task,$(FORMAL_LONGEST),$(filter $(task),$(FORMAL_TASKS))) \

@@ -62,6 +62,7 @@ module pcp_llr_fe_props
   logic [1:0]   comb_written;
   status_e [1:0] comb_status;
   logic [1:0][LANES-1:0][CH_W-1:0] ch_rd_data;
+  chase_rank_t [1:0] ch_rank;
 
   always_comb begin
     job                      = '0;
@@ -130,7 +131,8 @@ module pcp_llr_fe_props
     .ch_rd_en_i         (ch_rd_en_i),
     .ch_rd_buf_i        (ch_rd_buf_i),
     .ch_rd_addr_i       ('0),
-    .ch_rd_data_o       (ch_rd_data)
+    .ch_rd_data_o       (ch_rd_data),
+    .ch_rank_o          (ch_rank)
   );
 
   logic unused_out;
@@ -179,6 +181,22 @@ module pcp_llr_fe_props
   end
 
   assign wb_open_o = wb_open_q;
+
+  // ranked positions of a buffer past the front end, one cycle apart
+  logic [1:0]        rank_down_q;
+  chase_rank_t [1:0] rank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_down_q <= '0;
+    end else begin
+      rank_down_q <= down_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rank_q <= ch_rank;
+  end
 
   // what the front end loads, hands over and takes
   logic       load;
@@ -249,6 +267,10 @@ module pcp_llr_fe_props
   comb_read_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     comb_req_valid |-> ((wb_open_q == '0) && !wb_req_valid && (comb_pending_o == '0)));
 `endif
+
+  rank_held_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(rank_down_q[0] && down_q[0]) || (ch_rank[0] == rank_q[0])) &&
+    (!(rank_down_q[1] && down_q[1]) || (ch_rank[1] == rank_q[1])));
 
   // inductive strengthening: a buffer is owned while the front end's job or a later one holds it
   logic [1:0] front_buf;

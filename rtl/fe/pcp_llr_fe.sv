@@ -69,8 +69,6 @@ module pcp_llr_fe
   output chase_rank_t [1:0]                   ch_rank_o
 );
 
-  assign ch_rank_o = '0;
-
   localparam int unsigned CHUNK = BEAT_BYTES;
   localparam int unsigned CHUNK_LOG2 = $clog2(CHUNK);
   localparam int unsigned GROUPS = LANES / CHUNK;
@@ -114,6 +112,7 @@ module pcp_llr_fe
   logic [POS_W-1:0]      start_pos;
   logic [POS_W-1:0]      end_pos;
   logic [3:0]            skew;
+  logic                  take_buf;
 
   assign aborted      = abort_i[tok_q.job.id];
   assign combining    = COMBINE_EN && tok_q.job.flags.combine;
@@ -261,6 +260,25 @@ module pcp_llr_fe
     word_next[chunk_group] = chunk_sum;
   end
 
+  // least reliable transmitted positions, ranked from the values written into the buffer
+  logic rank_idle;
+
+  pcp_llr_rank u_rank (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (take_buf),
+    .clear_buf_i   (free_buf),
+    .load_i        (state_q == F_LOAD),
+    .load_buf_i    (tok_q.buf_id),
+    .chunk_valid_i (chunk_valid_q),
+    .chunk_idx_i   (chunk_idx_q[CHUNK_IDX_W-1:0]),
+    .chunk_llr_i   (chunk_sum),
+    .sent_first_i  ((N_MAX_LOG2 + 1)'(start_pos)),
+    .sent_end_i    ((N_MAX_LOG2 + 1)'(end_pos)),
+    .idle_o        (rank_idle),
+    .rank_o        (ch_rank_o)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chunk_valid_q <= 1'b0;
@@ -312,7 +330,6 @@ module pcp_llr_fe
     .wb_rd_data_o (wb_rd_data)
   );
 
-  logic take_buf;
   assign take_buf = (state_q == F_BUF) && !aborted && (owned_q != 2'b11);
 
   if (COMBINE_EN) begin : g_write_back
@@ -373,7 +390,7 @@ module pcp_llr_fe
   logic loaded;
   logic abortable;
 
-  assign loaded    = (chunk_q == chunks_total) && !chunk_valid_q && !wr_en_q;
+  assign loaded    = (chunk_q == chunks_total) && !chunk_valid_q && !wr_en_q && rank_idle;
   assign abortable = (state_q == F_BUF) || (state_q == F_HOLD) || (state_q == F_LOAD) ||
                      (state_q == F_FINAL) || (state_q == F_START);
 
@@ -499,15 +516,37 @@ module pcp_llr_fe
         tok_q.buf_valid <= 1'b1;
         tok_q.buf_id    <= free_buf;
       end
-      if (beat_take && rd_beat_i.status != ST_OK && tok_q.status == ST_OK) begin
+      // a failed read is taken from the port, because the load may not be ready for its beat
+      // for many cycles, for example over a punctured head or while the other stream waits
+      if (beat_error && tok_q.status == ST_OK) begin
         tok_q.status <= rd_beat_i.status;
-      end else if (comb_take && comb_error && tok_q.status == ST_OK) begin
+      end else if (comb_error && tok_q.status == ST_OK) begin
         tok_q.status <= comb_beat_i.status;
       end else if (abortable && aborted && tok_q.status == ST_OK) begin
         tok_q.status <= ST_ABORTED;
       end
     end
   end
+
+  // buffers handed to the core, until they retire
+  logic [1:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (job_valid_o && job_ready_i && tok_q.buf_valid && (tok_q.buf_id == 1'(b))) begin
+          passed_q[b] <= 1'b1;
+        end else if (retire_i.valid && retire_i.buf_valid && (retire_i.buf_id == 1'(b))) begin
+          passed_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  chase_rank_t out_rank;
+  assign out_rank = ch_rank_o[tok_q.buf_id];
 
   // the slot half of retire belongs to the profile cache
   logic unused_retire;
@@ -526,6 +565,13 @@ module pcp_llr_fe
               rst_ni)
   `PCP_ASSERT(take_free_a, !take_buf || !owned_q[free_buf], clk_i, rst_ni)
   `PCP_ASSERT(write_owned_a, !wr_en_q || (owned_q[tok_q.buf_id] && tok_q.buf_valid), clk_i, rst_ni)
+  `PCP_ASSERT(write_not_passed_a, !wr_en_q || !passed_q[tok_q.buf_id], clk_i, rst_ni)
+  `PCP_ASSERT(load_not_passed_a,
+              (state_q != F_LOAD) || (tok_q.buf_valid && !passed_q[tok_q.buf_id]), clk_i, rst_ni)
+  `PCP_ASSERT(take_not_passed_a, !take_buf || !passed_q[free_buf], clk_i, rst_ni)
+  `PCP_ASSERT(rank_final_a, !job_valid_o || (tok_q.status != ST_OK) || rank_idle, clk_i, rst_ni)
+  `PCP_ASSERT(rank_out_stable_a, (job_valid_o && tok_q.buf_valid) |=> $stable(out_rank), clk_i,
+              rst_ni)
   `PCP_ASSERT(wb_read_owned_a, !wb_rd_en || owned_q[wb_rd_buf], clk_i, rst_ni)
   `PCP_ASSERT(beat_bytes_a, !beat_take || rd_beat_i.last || rd_beat_i.bytes == 5'd16, clk_i, rst_ni)
   `PCP_ASSERT(comb_bytes_a,
@@ -538,6 +584,8 @@ module pcp_llr_fe
   `PCP_ASSERT(no_beat_after_last_a, !beat_take || !seen_last_q, clk_i, rst_ni)
   `PCP_ASSERT(no_comb_after_last_a, !comb_take || !comb_last_q, clk_i, rst_ni)
   `PCP_ASSERT(comb_lockstep_a, !(chunk_go && combining) || comb_take, clk_i, rst_ni)
+  `PCP_ASSERT(error_raised_a, $past(beat_error || comb_error) |-> (tok_q.status != ST_OK), clk_i,
+              rst_ni)
   `PCP_ASSERT(cancel_held_a, (rd_cancel_o && !(beat_take && rd_beat_i.last)) |=> rd_cancel_o,
               clk_i, rst_ni)
   `PCP_ASSERT(comb_cancel_held_a,
@@ -548,5 +596,9 @@ module pcp_llr_fe
               clk_i, rst_ni)
   `PCP_ASSERT(out_buffer_a, !job_valid_o || job_o.status != ST_OK || job_o.buf_valid, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
+
+  for (genvar b = 0; b < 2; b++) begin : g_rank_check
+    `PCP_ASSERT(rank_passed_stable_a, passed_q[b] |=> $stable(ch_rank_o[b]), clk_i, rst_ni)
+  end
 
 endmodule
