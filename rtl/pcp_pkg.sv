@@ -28,7 +28,7 @@ package pcp_pkg;
 
   // identity
   localparam logic [31:0] ID_VALUE = 32'h5043_5031;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // fixed point
   localparam int unsigned CH_W = 6;

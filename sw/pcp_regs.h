@@ -29,7 +29,7 @@
 #define PCP_RING_CONS         0x10u
 
 #define PCP_ID_VALUE          0x50435031u
-#define PCP_VERSION_VALUE     0x00010000u
+#define PCP_VERSION_VALUE     0x00010001u
 
 /* CAP */
 #define PCP_CAP_LANES_MASK        0x000000FFu

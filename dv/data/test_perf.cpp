@@ -105,3 +105,105 @@ PCP_TEST(perf_list_decode) {
               (unsigned long long)bound, worst * bound, worst);
   check(worst <= 1.15, "list decode cycles %.3f times the bound, target 1.15", worst);
 }
+
+namespace {
+
+// frames of the code at the given Eb/N0 whose outcome in the model is the one asked for
+std::vector<std::vector<uint8_t>> chosen_frames(DataEnv& env, const std::vector<uint8_t>& frozen, const Descriptor& d,
+                                                double ebn0_db, bool chase_runs, int count) {
+  std::vector<std::vector<uint8_t>> inputs;
+  const double rate = double(d.k - d.crc_len) / d.e;
+  for (int trial = 0; trial < 50 * count && int(inputs.size()) < count; ++trial) {
+    const std::vector<uint8_t> payload = random_bits(d.k - d.crc_len, env.rng);
+    const std::vector<uint8_t> info = attach_crc(payload, d.crc_len, d.crc_poly, d.crc_init);
+    const std::vector<uint8_t> codeword = encode_codeword(info, frozen);
+    const std::vector<uint8_t> input = transmitted(awgn(codeword, ebn0_db, rate, env.rng()), d.e, false);
+    const DecodeJob job = decode_job(d, 0, pack_bits(frozen), input, {}, build());
+    const bool ran = job.record.chase & PCP_CPL_CHASE_RAN;
+    if (job.record.status == ST_OK && ran == chase_runs && (chase_runs || (job.record.flags & PCP_CPL_FLAG_CRC_OK)))
+      inputs.push_back(input);
+  }
+  if (int(inputs.size()) < count)
+    fatal("%s: %zu of %d frames found at %.2f dB", name("perf search", d).c_str(), inputs.size(), count, ebn0_db);
+  return inputs;
+}
+
+// decode cycles of each pattern attempt over its bound: the frame with Chase off, then on
+double pattern_ratio(DataEnv& env, const std::vector<uint8_t>& frozen, const Descriptor& d,
+                     const std::vector<uint8_t>& input, unsigned& patterns) {
+  Descriptor plain = d;
+  plain.flags &= uint16_t(~(PCP_FLAG_CHASE_T_MASK | PCP_FLAG_CHASE_P_MASK));
+  env.decode(frozen, plain, input, true, name("perf frame, Chase off", plain));
+  env.finish(kLimit);
+  const Completion off = env.records.back().c;
+  env.decode(frozen, d, input, true, name("perf frame, Chase on", d));
+  const DecodeJob model = env.last_decode;
+  env.finish(kLimit);
+  const Completion on = env.records.back().c;
+  patterns = model.record.attempts - 1;
+  if (!check(off.status == ST_OK && on.status == ST_OK && on.attempts == model.record.attempts && patterns > 0,
+             "%s: records %s and %s, ATTEMPTS %u", name("perf", d).c_str(), status_name(off.status).c_str(),
+             status_name(on.status).c_str(), on.attempts))
+    return 0;
+  const double per_pattern = double(on.cycles - std::min(on.cycles, off.cycles)) / patterns;
+  return per_pattern / double(model.attempt_bounds.back());
+}
+
+}  // namespace
+
+// back-to-back (32768, 29492) frames at L = 1 with Chase enabled, on frames that pass at once
+PCP_TEST(perf_chase_decode) {
+  DataEnv env(AxiMemConfig::fast());
+  env.power_on();
+  env.start(4, 4, 5);
+  const int frames = 8;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(15, 29492, 4.5);
+  const Descriptor d = code_desc(15, 29492, 1 << 15, 11, chase_flags(4, 16));
+  const std::vector<std::vector<uint8_t>> inputs = chosen_frames(env, frozen, d, 4.75, false, frames);
+  for (const auto& input : inputs) env.decode(frozen, d, input, false, name("perf Chase frame", d));
+  const uint64_t bound = env.last_decode.bound;
+  env.doorbell(true);
+  Arrivals arrivals;
+  wait_records(env, frames, arrivals, 4000000);
+
+  double worst = 0;
+  for (const CplRecord& r : env.records) worst = std::max(worst, double(r.c.cycles) / double(bound));
+  const double span = double(arrivals.decode.back() - arrivals.decode.front());
+  const double bits_per_cycle = double(d.k - d.crc_len) * (frames - 1) / span;
+  std::printf("perf: (32768, 29492) C=11 L=1 T=4 P=16 on frames that pass at once, bound %llu cycles, ratio %.3f"
+              " (target 1.1)\n", (unsigned long long)bound, worst);
+  std::printf("perf: (32768, 29492) C=11 L=1 T=4 P=16 %.1f cycles per frame, %.3f Gbit/s of payload at 333 MHz"
+              " (target 1.0)\n", span / (frames - 1), bits_per_cycle * kClockHz / 1e9);
+  check(worst <= 1.1, "decode cycles %.3f times the bound with Chase enabled, target 1.1", worst);
+  check(bits_per_cycle * kClockHz >= 1e9, "payload throughput %.3f Gbit/s with Chase enabled, target 1.0",
+        bits_per_cycle * kClockHz / 1e9);
+}
+
+// decode cycles of each pattern attempt over its bound, at L = 1 on (32768, 29492) and at L = 4
+// on (2048, 1723)
+PCP_TEST(perf_chase_patterns) {
+  DataEnv env(AxiMemConfig::fast());
+  env.power_on();
+  env.start(4, 4, 5);
+  struct Case {
+    int n;
+    int k;
+    double design_db;
+    double frame_db;
+    int list_size;
+    int t;
+    double target;
+  };
+  const Case cases[] = {{15, 29492, 4.5, 4.25, 1, 2, 1.1}, {11, 1723, 4.25, 3.25, 4, 3, 1.15}};
+  for (const Case& c : cases) {
+    const std::vector<uint8_t> frozen = frozen_bhattacharyya(c.n, c.k, c.design_db);
+    const Descriptor d = code_desc(c.n, c.k, 1 << c.n, 11, chase_flags(c.t, 1 << c.t), c.list_size);
+    const std::vector<uint8_t> input = chosen_frames(env, frozen, d, c.frame_db, true, 1)[0];
+    unsigned patterns = 0;
+    const double ratio = pattern_ratio(env, frozen, d, input, patterns);
+    std::printf("perf: (%d, %d) C=11 L=%d %u pattern attempts, decode cycles per pattern %.3f times the bound"
+                " (target %.2f)\n", 1 << c.n, c.k, c.list_size, patterns, ratio, c.target);
+    check(ratio > 0 && ratio <= c.target, "(%d, %d) L = %d: pattern decode cycles %.3f times the bound, target %.2f",
+          1 << c.n, c.k, c.list_size, ratio, c.target);
+  }
+}

@@ -18,7 +18,7 @@ struct RegSpec {
 std::vector<RegSpec> reg_table() {
   return {
       {0x000, "ID", RO, 0x50435031, 0},
-      {0x004, "VERSION", RO, 0x00010000, 0},
+      {0x004, "VERSION", RO, 0x00010001, 0},
       {0x008, "CAP", RO, cap_expected(), 0},
       {0x010, "CTRL", RW, 0, 0x17},
       {0x014, "CMD", WO, 0, 0},
@@ -112,9 +112,10 @@ PCP_TEST(layout) {
       {"CPL_PROD offset", PCP_CPL_RING + PCP_RING_PROD, 0x08C},
       {"CPL_CONS offset", PCP_CPL_RING + PCP_RING_CONS, 0x090},
       {"ID value", PCP_ID_VALUE, 0x50435031},
-      {"VERSION value", PCP_VERSION_VALUE, 0x00010000},
+      {"VERSION value", PCP_VERSION_VALUE, 0x00010001},
       {"CAP list bit", PCP_CAP_LIST_EN, 1u << 16},
       {"CAP combine bit", PCP_CAP_COMBINE_EN, 1u << 17},
+      {"CAP Chase bit", PCP_CAP_CHASE_EN, 1u << 18},
       {"CTRL bits", PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN << 4 | PCP_CTRL_CPL_EN << 8 | PCP_CTRL_STOP << 12,
        0x1 | 0x2 << 4 | 0x4 << 8 | 0x10 << 12},
       {"CMD bits", PCP_CMD_PROFILE_FLUSH, 1},
@@ -140,7 +141,9 @@ PCP_TEST(layout) {
       {"flags", PCP_FLAG_ADAPTIVE | PCP_FLAG_OUT_CODEWORD << 1 | PCP_FLAG_COMBINE << 2 | PCP_FLAG_PUNCTURE << 3 |
                     PCP_FLAG_IN_SG << 4 | PCP_FLAG_OUT_SG << 5 | PCP_FLAG_COMB_SG << 6,
        0x1 | 0x2 << 1 | 0x4 << 2 | 0x8 << 3 | 0x10 << 4 | 0x20 << 5 | 0x40 << 6},
-      {"decode flags", PCP_FLAGS_DEC_VALID, 0x7F},
+      {"CHASE_T field", PCP_FLAG_CHASE_T_MASK | PCP_FLAG_CHASE_T_SHIFT << 16, 0x0380 | 7 << 16},
+      {"CHASE_P field", PCP_FLAG_CHASE_P_MASK | PCP_FLAG_CHASE_P_SHIFT << 16, 0xFC00 | 10 << 16},
+      {"decode flags", PCP_FLAGS_DEC_VALID, 0xFFFF},
       {"encode flags", PCP_FLAGS_ENC_VALID, 0x38},
       {"record bytes", PCP_CPL_BYTES, 32},
       {"record STATUS", PCP_CPL_STATUS, 0x04},
@@ -148,6 +151,11 @@ PCP_TEST(layout) {
       {"record FLAGS", PCP_CPL_FLAGS, 0x06},
       {"record LIST_USED", PCP_CPL_LIST_USED, 0x07},
       {"record ATTEMPTS", PCP_CPL_ATTEMPTS, 0x08},
+      {"record CHASE", PCP_CPL_CHASE, 0x09},
+      {"CHASE bits", PCP_CPL_CHASE_RAN | PCP_CPL_CHASE_PASSED | PCP_CPL_CHASE_PATTERN_MASK << 8,
+       0x80 | 0x40 | 0x3F << 8},
+      {"largest T", PCP_CHASE_T_MAX, 6},
+      {"most attempts", PCP_ATTEMPTS_MAX, 66},
       {"record RING_INDEX", PCP_CPL_RING_INDEX, 0x0A},
       {"record CYCLES", PCP_CPL_CYCLES, 0x0C},
       {"record SELECT_CYCLES", PCP_CPL_SELECT_CYCLES, 0x10},
@@ -163,7 +171,7 @@ PCP_TEST(layout) {
   d.tag = 0x11223344;
   d.n_log2 = 10;
   d.list_size = 4;
-  d.flags = 0x2A;
+  d.flags = uint16_t(0x2A | chase_flags(5, 27));
   d.k = 0x1234;
   d.e = 0x2345;
   d.crc_len = 16;
@@ -184,15 +192,17 @@ PCP_TEST(layout) {
   c.type = 1;
   c.flags = 1;
   c.list_used = 8;
-  c.attempts = 2;
+  c.attempts = 66;
+  c.chase = 0xE5;
   c.ring_index = 0xFFFE;
   c.cycles = 0x89ABCDEF;
   c.select_cycles = 0x01234567;
   auto img = pack_completion(c);
   CplRecord r = record_from_image(img.data());
   check(r.c.tag == c.tag && r.c.status == c.status && r.c.type == c.type && r.c.flags == c.flags &&
-            r.c.list_used == c.list_used && r.c.attempts == c.attempts && r.c.ring_index == c.ring_index &&
-            r.c.cycles == c.cycles && r.c.select_cycles == c.select_cycles && r.reserved_zero,
+            r.c.list_used == c.list_used && r.c.attempts == c.attempts && r.c.chase == c.chase &&
+            r.c.ring_index == c.ring_index && r.c.cycles == c.cycles && r.c.select_cycles == c.select_cycles &&
+            r.reserved_zero,
         "record image differs from the reference model's");
 }
 

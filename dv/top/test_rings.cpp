@@ -275,9 +275,22 @@ std::vector<Case> validation_cases() {
     add("C of 25", dec, [](Descriptor& d) { d.crc_len = 25; }, ST_INVALID);
     add("C equal to K", dec, [](Descriptor& d) { d.k = 16; d.crc_len = 16; }, ST_INVALID);
     add("C above K", dec, [](Descriptor& d) { d.k = 8; d.crc_len = 16; }, ST_INVALID);
-    for (unsigned bit = 7; bit < 16; bit++)
-      add("reserved flag", dec, [bit](Descriptor& d) { d.flags = uint16_t(1u << bit); }, ST_INVALID);
   }
+  for (unsigned bit = 7; bit < 16; bit++)
+    add("a Chase bit in an encode descriptor", false, [bit](Descriptor& d) { d.flags = uint16_t(1u << bit); },
+        ST_INVALID);
+  add("CHASE_T of 7", true, [](Descriptor& d) { d.flags = chase_flags(7, 1); }, ST_INVALID);
+  add("CHASE_T of 7 with P of 64", true, [](Descriptor& d) { d.flags = chase_flags(7, 64); }, ST_INVALID);
+  add("CHASE_T with C of 0", true, [](Descriptor& d) { d.crc_len = 0; d.flags = chase_flags(1, 1); }, ST_INVALID);
+  add("P of 3 with CHASE_T of 1", true, [](Descriptor& d) { d.flags = chase_flags(1, 3); }, ST_INVALID);
+  add("P of 64 with CHASE_T of 5", true, [](Descriptor& d) { d.flags = chase_flags(5, 64); }, ST_INVALID);
+  add("CHASE_T of 6 above E of 5", true, [](Descriptor& d) {
+    d.n_log2 = 5;
+    d.k = 3;
+    d.e = 5;
+    d.crc_len = 1;
+    d.flags = chase_flags(6, 1);
+  }, ST_INVALID);
   add("LIST_SIZE of 0", true, [](Descriptor& d) { d.list_size = 0; }, ST_INVALID);
   add("LIST_SIZE of 3", true, [](Descriptor& d) { d.list_size = 3; }, ST_INVALID);
   add("LIST_SIZE of 16", true, [](Descriptor& d) { d.list_size = 16; }, ST_INVALID);
@@ -287,7 +300,8 @@ std::vector<Case> validation_cases() {
   add("ADAPTIVE with C of 0", true, [](Descriptor& d) { d.list_size = 4; d.crc_len = 0; d.flags = PCP_FLAG_ADAPTIVE; }, ST_INVALID);
   add("ADAPTIVE with LIST_SIZE of 1", true, [](Descriptor& d) { d.flags = PCP_FLAG_ADAPTIVE; }, ST_INVALID);
   add("K of 0 and LIST_SIZE of 2", true, [](Descriptor& d) { d.k = 0; d.crc_len = 0; d.list_size = 2; }, ST_INVALID);
-  add("COMBINE and a reserved flag", true, [](Descriptor& d) { d.flags = PCP_FLAG_COMBINE | 0x100; }, ST_INVALID);
+  add("COMBINE and CHASE_T of 7", true, [](Descriptor& d) { d.flags = PCP_FLAG_COMBINE | chase_flags(7, 1); },
+      ST_INVALID);
   add("ADAPTIVE in an encode descriptor", false, [](Descriptor& d) { d.flags = PCP_FLAG_ADAPTIVE; }, ST_INVALID);
   add("OUT_CODEWORD in an encode descriptor", false, [](Descriptor& d) { d.flags = PCP_FLAG_OUT_CODEWORD; }, ST_INVALID);
   add("COMBINE in an encode descriptor", false, [](Descriptor& d) { d.flags = PCP_FLAG_COMBINE; }, ST_INVALID);

@@ -48,7 +48,7 @@ inline Build build_accepted() { return build(); }
 inline uint32_t cap_expected() {
   Build b = build_accepted();
   return uint32_t(b.lanes) | uint32_t(b.n_max_log2) << 8 | uint32_t(b.list_en ? 3 : 0) << 12 |
-         uint32_t(b.list_en) << 16 | uint32_t(b.combine_en) << 17;
+         uint32_t(b.list_en) << 16 | uint32_t(b.combine_en) << 17 | 1u << 18;
 }
 
 struct Ring {
@@ -326,12 +326,14 @@ class Env {
     if (c.type == 0 && e.any_attempts) {
       check(c.list_used == c.attempts && c.attempts <= 1, "%s: LIST_USED %u ATTEMPTS %u", what, c.list_used,
             c.attempts);
+      check(c.chase == 0, "%s: CHASE %02x", what, c.chase);
     } else if (c.type == 0) {
       check(c.list_used == x.list_used, "%s: LIST_USED %u, expected %u", what, c.list_used, x.list_used);
       check(c.attempts == x.attempts, "%s: ATTEMPTS %u, expected %u", what, c.attempts, x.attempts);
+      check(c.chase == x.chase, "%s: CHASE %02x, expected %02x", what, c.chase, x.chase);
     } else {
-      check(c.list_used == 0 && c.attempts == 0, "%s: LIST_USED %u ATTEMPTS %u on an encode job", what, c.list_used,
-            c.attempts);
+      check(c.list_used == 0 && c.attempts == 0 && c.chase == 0,
+            "%s: LIST_USED %u ATTEMPTS %u CHASE %02x on an encode job", what, c.list_used, c.attempts, c.chase);
       check(c.select_cycles == 0, "%s: SELECT_CYCLES %u on an encode job", what, c.select_cycles);
     }
     if (x.status == ST_INVALID || x.status == ST_UNSUPPORTED) {

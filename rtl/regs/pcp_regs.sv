@@ -78,7 +78,7 @@ module pcp_regs
   localparam int unsigned L_MAX_LOG2 = $clog2(L_MAX);
 
   localparam word_t CAP_VALUE = word_t'({
-    14'd0, COMBINE_EN, LIST_EN, 4'(LIST_EN ? L_MAX_LOG2 : 0), 4'(N_MAX_LOG2), 8'(LANES)
+    13'd0, 1'b1, COMBINE_EN, LIST_EN, 4'(LIST_EN ? L_MAX_LOG2 : 0), 4'(N_MAX_LOG2), 8'(LANES)
   });
 
   // byte strobe merge
