@@ -14,10 +14,11 @@ constexpr unsigned kDescRead = 0, kDecMaskRead = 1, kLlrRead = 2, kCombRead = 3,
 constexpr unsigned kRecordWrite = 0, kCombWrite = 1, kResultWrite = 2, kEncodeWrite = 3;
 
 // An abort written this many cycles before a read fault's error response reached the port is
-// taken first. One written more than kStatusSlack cycles after every read burst issued up to the
-// error has ended finds the job's status already set.
+// taken first. The failed beat reaches its client within 4 cycles of the last burst of the failed
+// transfer ending at the master port, and the error is raised within 8 cycles of that beat, so an
+// abort written more than kErrorBound cycles after the last burst finds the job's status set.
 constexpr uint64_t kAbortReach = 4;
-constexpr uint64_t kStatusSlack = 256;
+constexpr uint64_t kErrorBound = 4 + 8;
 
 using Pair = std::pair<uint8_t, uint8_t>;
 
@@ -55,6 +56,11 @@ class TrafficChecks : public Stimulus {
     const uint16_t index = e.record.ring_index;
     e.record = model.record;
     e.record.tag = job.tag;
+    unsigned patterns = 0;
+    if (model.record.chase & PCP_CPL_CHASE_RAN)
+      patterns = model.passing_pattern >= 0 ? unsigned(model.passing_pattern + 1) : unsigned(chase_p(job.desc));
+    job.model_attempts = model.record.attempts;
+    job.regular_attempts = uint8_t(model.record.attempts - patterns);
     e.record.type = 0;
     e.record.ring_index = index;
     if (model.writes_comb && model.record.status == ST_OK) e.record.flags |= PCP_CPL_FLAG_COMB_WRITTEN;
@@ -83,6 +89,8 @@ class TrafficChecks : public Stimulus {
     std::vector<Pair> pairs{{0, 0}};
     if (job.mode != Mode::list) pairs.push_back({1, 1});
     if (ran.second > 1 || job.mode == Mode::list) pairs.push_back(ran);
+    for (unsigned a = job.regular_attempts; a <= job.model_attempts && job.model_attempts > job.regular_attempts; ++a)
+      pairs.push_back({ran.first, uint8_t(a)});
     return pairs;
   }
 
@@ -142,16 +150,36 @@ class TrafficChecks : public Stimulus {
     return cycle;
   }
 
-  // The last beat of every job read burst issued up to the error, UINT64_MAX while one is open.
-  // Every client counts, because the front end takes LLR and combining beats in pairs, so a failed
-  // read can wait in the DMA for the other client's beats.
+  // The last beat of every burst of the failed transfer, UINT64_MAX while one is open. A burst
+  // whose address was already raised when the error came can be accepted after it, so it counts
+  // too. A transfer through a scatter list holds its entry reads as well as the bursts of its
+  // pieces, whichever of them failed. The failed beat takes the place of any beat that its client
+  // has not taken, so no other client's reads count.
   uint64_t drained_cycle(const Job& job, uint64_t error_at) {
     const auto& log = env.mem.log();
     read_done.resize(log.size(), 0);
     if (error_at == UINT64_MAX) return UINT64_MAX;
+    const bool comb = job.fault == Fault::comb_read || job.fault == Fault::comb_list;
+    if (comb && job.comb < 0) return UINT64_MAX;
+    const Pieces& data = comb ? buffers[job.comb].pieces : job.fault == Fault::mask ? job.mask : job.input;
+    const Pieces& list = comb ? buffers[job.comb].lists : job.lists;
+    const bool walks = job.fault != Fault::mask;
+    const unsigned id = comb                      ? kCombRead
+                        : job.fault == Fault::mask ? (job.decode ? kDecMaskRead : kEncMaskRead)
+                                                   : (job.decode ? kLlrRead : kPayloadRead);
     uint64_t drained = 0;
-    for (size_t i = job.put_log; i < log.size() && log[i].cycle <= error_at; ++i) {
-      if (log[i].write || log[i].id == kDescRead) continue;
+    for (size_t i = job.put_log; i < log.size(); ++i) {
+      const AxiAccess& a = log[i];
+      if (a.write) continue;
+      const uint64_t lo = a.addr & ~uint64_t(15);
+      const uint64_t hi = lo + 16ull * a.beats;
+      const bool on_data = a.id == id && overlaps(lo, hi, data);
+      const bool on_list = walks && a.id == kListRead && overlaps(lo, hi, list);
+      if (!on_data && !on_list) continue;
+
+      // a later job's transfer on the same combining buffer starts again at its first byte
+      const Pieces& region = on_data ? data : list;
+      if (a.cycle > error_at && !region.empty() && lo == (region.front().first & ~uint64_t(15))) break;
       if (read_done[i] == 0) return UINT64_MAX;
       drained = std::max(drained, read_done[i]);
     }
@@ -168,7 +196,7 @@ class TrafficChecks : public Stimulus {
     for (const FaultAbort& abort : job.fault_aborts) {
       if (error_at == UINT64_MAX || abort.edge + kAbortReach < error_at)
         (abort.fetched ? aborted : either) = true;
-      else if (drained == UINT64_MAX || abort.edge <= drained + kStatusSlack)
+      else if (drained == UINT64_MAX || abort.edge <= drained + kErrorBound)
         either = true;
     }
     note("tag %08x: %zu aborts of a job with a %s fault, error response at %lld, drained at %lld: %s", job.tag,
@@ -207,6 +235,7 @@ class TrafficChecks : public Stimulus {
         e->record.list_used = seen.first;
         e->record.attempts = seen.second;
       }
+    if (e->record.status != ST_OK) e->record.chase = e->record.attempts > job.regular_attempts ? PCP_CPL_CHASE_RAN : 0;
   }
 
   // completion ring consumer
@@ -361,7 +390,12 @@ class TrafficChecks : public Stimulus {
     if (!job.decode || c.status != ST_OK) return;
     if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
     if (job.mode == Mode::adaptive) ++counts.adaptive_ok;
-    if (c.attempts == 2) ++counts.retries;
+    if (job.mode == Mode::adaptive && job.regular_attempts == 2 && c.attempts >= 2) ++counts.retries;
+    if (chase_t(job.desc) > 0) {
+      ++counts.chase[job.mode == Mode::single ? 0 : job.mode == Mode::list ? 1 : 2];
+      counts.chase_ran += (c.chase & PCP_CPL_CHASE_RAN) ? 1 : 0;
+      counts.chase_passed += (c.chase & PCP_CPL_CHASE_PASSED) ? 1 : 0;
+    }
     if (job.desc.crc_len && !(c.flags & PCP_CPL_FLAG_CRC_OK)) ++counts.crc_failed;
   }
 
@@ -411,6 +445,12 @@ class TrafficChecks : public Stimulus {
         const std::vector<Pair> pairs = attempt_prefixes(job, ran);
         check(std::find(pairs.begin(), pairs.end(), seen) != pairs.end(),
               "decode tag %08x: ABORTED with LIST_USED %u ATTEMPTS %u", c.tag, c.list_used, c.attempts);
+        const uint8_t chase = c.attempts > job.regular_attempts && job.model_attempts > job.regular_attempts
+                                  ? PCP_CPL_CHASE_RAN
+                                  : 0;
+        check(c.chase == chase, "decode tag %08x: ABORTED with ATTEMPTS %u and CHASE %02x, expected %02x", c.tag,
+              c.attempts, c.chase, chase);
+        counts.chase_aborted += chase ? 1 : 0;
       }
       if (c.status == ST_ABORTED && job.decode && job.abort_strict)
         check(c.cycles == 0 && c.select_cycles == 0,

@@ -69,6 +69,9 @@ struct Job {
   bool ring_fault = false;
   bool done = false;
   bool lost = false;
+  // attempts of the model's record before its first pattern, and in all
+  uint8_t regular_attempts = 0;
+  uint8_t model_attempts = 0;
   uint64_t put_cycle = 0;
   size_t put_log = 0;
   uint64_t entry = 0;
@@ -149,6 +152,7 @@ struct Counts {
            cpl_full = 0;
   unsigned list[4] = {0, 0, 0, 0}, list_ok[4] = {0, 0, 0, 0}, adaptive = 0, adaptive_ok = 0, retries = 0;
   unsigned crc_failed = 0, noiseless_exact = 0, reencoded = 0;
+  unsigned chase[3] = {0, 0, 0}, chase_ran = 0, chase_passed = 0, chase_aborted = 0;
   unsigned comb = 0, comb_deferred = 0, comb_written = 0, comb_undefined = 0, comb_untouched = 0, comb_inits = 0,
            comb_longest = 0;
   unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
@@ -300,6 +304,15 @@ class Stimulus {
     d.crc_len = crc ? uint8_t(pick(1, std::min(24u, weight - 1))) : 0;
     d.crc_poly = pick_poly(d.crc_len);
     d.crc_init = pick_init(d.crc_len);
+  }
+
+  // Chase on a decode job with a CRC, with fewer patterns where attempts are long
+  void add_chase(Descriptor& d, unsigned list_size) {
+    if (d.crc_len == 0 || d.n_log2 > 13 || !chance(30)) return;
+    const unsigned t = pick(1, std::min(6u, unsigned(d.e)));
+    const bool short_attempts = d.n_log2 <= 8 && list_size <= 2;
+    const unsigned most = short_attempts ? 1u << t : std::min(1u << t, d.n_log2 <= 11 ? 8u : 3u);
+    d.flags |= chase_flags(int(t), int(chance(40) ? most : pick(1, most)));
   }
 
   // K off the mask weight, fields still valid

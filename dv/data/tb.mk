@@ -48,7 +48,8 @@ DATA_LOGS := $(DATA_BUILD)/default.log $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUI
 DATA_JOBS ?= $(if $(FAIL_FAST),1,$(JOBS))
 DATA_PNR_JOBS ?= $(DATA_JOBS)
 DATA_FIRST := review_dr23_abort_sweep random_traffic_2 profile_cache random_traffic_1 random_traffic_3 \
-  adaptive_abort_sweep stage_errors list_codes list_right_child_forks list_out_codeword list_abort_sweep
+  adaptive_abort_sweep chase_abort_each_pattern stage_errors list_codes list_right_child_forks list_out_codeword \
+  list_abort_sweep
 data_run = PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(1) $(1)/vl/Vpcp_top +seed=$(DATA_SEED) +jobs=$(2) \
   $(DATA_FIRST:%=+first=%) +after_all=cover_points
 
@@ -78,9 +79,9 @@ test-data:
 # the top-level testbench links them into its reduced binaries, so each configuration is built once
 DATA_REDUCED            := nolist nocombine
 DATA_REDUCED_CPP        := $(wildcard dv/data/test_list.cpp dv/data/test_adaptive.cpp dv/data/test_combine.cpp \
-  dv/data/test_random.cpp)
-DATA_REDUCED_nolist     := ^(list|adaptive)_
-DATA_REDUCED_nocombine  := ^comb_
+  dv/data/test_random.cpp dv/data/test_chase.cpp)
+DATA_REDUCED_nolist     := ^((list|adaptive)_|chase_(pattern_passes|all_patterns_fail|abort_each_pattern|reset)$$)
+DATA_REDUCED_nocombine  := ^(comb_|chase_(combine_out_codeword|ranking)$$)
 DATA_TRAFFIC_nolist     := random_traffic_1
 DATA_TRAFFIC_nocombine  := random_traffic_2
 

@@ -342,6 +342,7 @@ class Traffic : public TrafficChecks {
                        (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                        (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                        (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
+    add_chase(d, list_size);
 
     const std::vector<uint8_t> mask = pack_bits(code.frozen);
     const std::vector<uint8_t> input = frame(code, d, weight, mode == Mode::single ? 45 : 65, &job);
@@ -443,6 +444,7 @@ class Traffic : public TrafficChecks {
                         (mode == Mode::adaptive ? PCP_FLAG_ADAPTIVE : 0) | (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                         (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                         (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
+    add_chase(d, list_size);
     Job job;
     job.mode = mode;
     job.key = {buffer.profile, uint8_t(buffer.n)};
@@ -554,7 +556,7 @@ class Traffic : public TrafficChecks {
       d.profile_id = uint16_t(pick(0, 5));
       const unsigned faults = want_unsupported ? 1 : pick(1, 2);
       for (unsigned f = 0; f < faults; ++f) {
-        switch (want_unsupported ? missing_feature() : pick(0, 13)) {
+        switch (want_unsupported ? missing_feature() : pick(0, 14)) {
           case 0:
             d.n_log2 = uint8_t(chance(50) ? pick(0, 4) : pick(16, 255));
             break;
@@ -597,6 +599,28 @@ class Traffic : public TrafficChecks {
           case 12:
             d.flags |= uint16_t(chance(50) ? PCP_FLAG_OUT_CODEWORD : PCP_FLAG_COMB_SG);
             break;
+          case 14: {
+            // a Chase field past its limit: T of 7, no CRC, P above 2^T or T above E
+            const unsigned t = pick(1, 6);
+            switch (pick(0, 3)) {
+              case 0:
+                d.flags |= chase_flags(7, int(pick(1, 64)));
+                break;
+              case 1:
+                d.crc_len = 0;
+                d.flags |= chase_flags(int(t), 1);
+                break;
+              case 2:
+                d.flags |= chase_flags(int(std::min(t, 5u)), int(pick((1u << std::min(t, 5u)) + 1, 64)));
+                break;
+              default:
+                d.k = uint16_t(pick(2, std::max(2u, t - 1)));
+                d.e = uint16_t(std::max(2u, t - 1));
+                d.crc_len = 1;
+                d.flags |= chase_flags(int(std::max(3u, t)), 1);
+            }
+            break;
+          }
           default:
             d.flags |= uint16_t(PCP_FLAG_IN_SG | PCP_FLAG_OUT_SG | PCP_FLAG_PUNCTURE);
         }
@@ -640,7 +664,7 @@ class Traffic : public TrafficChecks {
       const uint64_t wait_end = env.tb.cycle() + (hold ? 40000 : 400000);
       while (env.tb.cycle() < wait_end && !job.done && drained_cycle(job, error_cycle(job)) == UINT64_MAX)
         service(pick(1, 24));
-      service(hold ? pick(unsigned(kStatusSlack) + 8, 2000) : pick(1, 40));
+      service(hold ? pick(unsigned(kErrorBound) + 8, 2000) : pick(1, 40));
       abort_index(decode, index);
       if (hold) {
         service(pick(1, 300));
@@ -650,7 +674,7 @@ class Traffic : public TrafficChecks {
     }
     if (read_fault(job.fault) && roll < 85) {
       while (env.tb.cycle() < end && !job.done && error_cycle(job) == UINT64_MAX) service(pick(1, 24));
-      service(chance(50) ? pick(1, 40) : pick(1, 3 * unsigned(kStatusSlack)));
+      service(chance(50) ? pick(1, 40) : pick(1, 768));
     } else {
       while (env.tb.cycle() < end && !job.done && int16_t(env.rd_ring(ring, PCP_RING_CONS) - index) <= 0)
         service(pick(1, 30));
@@ -1215,7 +1239,9 @@ class Traffic : public TrafficChecks {
       for (unsigned log2 = 1; log2 <= 3; ++log2)
         check(counts.list_ok[log2] > 0, "no list decode at L = %u completed OK", 1u << log2);
       check(counts.adaptive_ok > 0 && counts.retries > 0, "no adaptive job completed OK after a retry");
+      check(counts.chase[1] > 0 && counts.chase[2] > 0, "no Chase job completed OK at L above 1 and in adaptive mode");
     }
+    check(counts.chase[0] > 0, "no Chase job at L = 1 completed OK");
     if (accepted.combine_en) {
       check(counts.comb_written > 0 && counts.comb_deferred > 0 && counts.comb_longest >= 3,
             "no combining buffer took three jobs in sequence with sums written");
@@ -1225,12 +1251,14 @@ class Traffic : public TrafficChecks {
     std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u at L=2/4/8, adaptive OK %u with %u"
                 " retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record, %u written, %u"
                 " undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u UNSUPPORTED, %u with K off"
-                " the mask\n",
+                " the mask; Chase jobs OK %u/%u/%u at L=1, list and adaptive, %u ran patterns, %u passed on one, %u"
+                " ABORTED in them\n",
                 (unsigned long long)variant.seed, counts.decode, counts.list_ok[0], counts.list_ok[1],
                 counts.list_ok[2], counts.list_ok[3], counts.adaptive_ok, counts.retries, counts.crc_failed,
                 counts.encode, counts.comb, counts.comb_deferred, counts.comb_written, counts.comb_undefined,
                 counts.comb_untouched, counts.comb_inits, counts.comb_longest, counts.invalid, counts.unsupported,
-                counts.k_differs);
+                counts.k_differs, counts.chase[0], counts.chase[1], counts.chase[2], counts.chase_ran,
+                counts.chase_passed, counts.chase_aborted);
     std::string fault_line;
     for (int kind = 1; kind < int(Fault::kinds); ++kind)
       fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";

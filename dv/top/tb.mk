@@ -28,17 +28,42 @@ $(TOP_BUILD)/sim/Vpcp_top: $(TOP_TB_DEPS)
 	$(SIM_VERILATE) $(call top_flags,default) --Mdir $(TOP_BUILD)/sim/obj -o ../Vpcp_top \
 	  > $(TOP_BUILD)/sim/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim/build.log; exit 1; }
 
-# every test on the default build, then the reduced builds; one closing line over all three.
-# CASES names tests to run on the default build alone, with CASE_ARGS such as +cycle_limit=N.
+# Every test on the default build and the build-dependent tests on the reduced builds, with one
+# closing line over all three. CASES names tests to run on the default build alone, with CASE_ARGS
+# such as +cycle_limit=N.
 TOP_RUN_BUILDS := $(if $(CASES),default,default nolist nocombine)
+TOP_MODELS     := $(TOP_RUN_BUILDS:%=$(TOP_BUILD)/%/Vpcp_top)
 
-test-top: $(TOP_RUN_BUILDS:%=$(TOP_BUILD)/%/Vpcp_top)
-	@passed=0; failed=0; \
+# Each model spreads its tests over worker processes, the longest first. Mutant runs (FAIL_FAST)
+# keep to one process, as many of them run at once. On a loaded machine index_wrap alone took 290 s
+# of the default build's 730 s, so from three workers on it bounds the run.
+TOP_JOBS         ?= $(if $(FAIL_FAST),1,$(JOBS))
+TOP_REDUCED_JOBS ?= $(TOP_JOBS)
+TOP_FIRST := index_wrap stop_vs_fetch_every_cycle prefetch_prod_write_sweep irq_timeout_write_meets_timeout \
+  four_slot_job_errors irq_w1c_same_cycle abort_writeback_same_cycle irq_count_write_meets_record \
+  prefetch_fetch_error_in_burst irq_lagging_handler irq_timeout_only abort_race_writeback flush_vs_lookup \
+  abort_failing_job_every_cycle
+top_run = $(TOP_BUILD)/$(1)/Vpcp_top +seed=$(TOP_SEED) +jobs=$(2) $(TOP_FIRST:%=+first=%) \
+  +coverage_dir=$(TOP_BUILD)/$(1) $(if $(FAIL_FAST),+fail_fast)
+
+# The models build side by side, whether or not make runs with -j, and then run side by side. The
+# workers name their coverage files after the test, so the files of an earlier run are removed first.
+test-top:
+	@status=0; pids=; \
+	for model in $(TOP_MODELS); do $(MAKE) --no-print-directory $$model & pids="$$pids $$!"; done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	[ $$status -eq 0 ] || exit 1; \
+	pids=; \
 	for b in $(TOP_RUN_BUILDS); do \
 	  tests=$$([ $$b = default ] && echo "$(CASES)" || echo "$(TOP_REDUCED_TESTS)"); \
+	  rm -f $(TOP_BUILD)/$$b/*.dat; \
+	  jobs=$$([ $$b = default ] && echo $(TOP_JOBS) || echo $(TOP_REDUCED_JOBS)); \
+	  $(call top_run,$$b,$$jobs) $$tests $(CASE_ARGS) > $(TOP_BUILD)/$$b/run.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for pid in $$pids; do wait $$pid || true; done; \
+	passed=0; failed=0; \
+	for b in $(TOP_RUN_BUILDS); do \
 	  echo "build $$b"; \
-	  $(TOP_BUILD)/$$b/Vpcp_top +seed=$(TOP_SEED) +coverage_dir=$(TOP_BUILD)/$$b $(if $(FAIL_FAST),+fail_fast) $$tests $(CASE_ARGS) \
-	    > $(TOP_BUILD)/$$b/run.log 2>&1 || true; \
 	  grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/$$b/run.log || true; \
 	  set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$$b/run.log || echo "top: 0 passed, 1 failed"); \
 	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
