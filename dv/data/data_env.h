@@ -106,6 +106,10 @@ inline std::vector<std::string> cover_points() {
   for (int list_size : {2, 4, 8}) points.push_back("list decode OK at L=" + std::to_string(list_size));
   for (const char* point : {"list decode CRC_OK set", "list decode CRC_OK clear with CRC", "list decode ABORTED"})
     points.push_back(point);
+  for (int list_size : {1, 2, 4, 8}) points.push_back("Chase pattern passed at L=" + std::to_string(list_size));
+  for (const char* point : {"Chase pattern passed after the adaptive retry", "Chase every pattern failed",
+                            "Chase ABORTED during its patterns"})
+    points.push_back(point);
   return points;
 }
 
@@ -262,6 +266,13 @@ class DataEnv : public Env {
         if (!(c.flags & 1) && crc_of_tag[c.tag]) cover("list decode CRC_OK clear with CRC");
       }
       if (list_size > 1 && c.status == ST_ABORTED) cover("list decode ABORTED");
+      if (c.type == 0 && c.status == ST_OK && (c.chase & PCP_CPL_CHASE_PASSED)) {
+        cover("Chase pattern passed at L=" + std::to_string(c.list_used));
+        const unsigned patterns = (c.chase & PCP_CPL_CHASE_PATTERN_MASK) + 1u;
+        if (c.attempts == patterns + 2u) cover("Chase pattern passed after the adaptive retry");
+      }
+      if (c.type == 0 && c.status == ST_OK && c.chase == PCP_CPL_CHASE_RAN) cover("Chase every pattern failed");
+      if (c.type == 0 && c.status == ST_ABORTED && (c.chase & PCP_CPL_CHASE_RAN)) cover("Chase ABORTED during its patterns");
       note("%s record tag %08x: %s", kind, c.tag, status_name(c.status).c_str());
       auto it = info.find(c.tag);
       if (it == info.end() || c.status != ST_OK) continue;
