@@ -113,8 +113,8 @@ $(PNR_TOP_DIR)/$(TOP).v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/
 	mv $@.tmp $@
 
 # gate-level runs of that netlist with the kit's cell models: one top-level test with a list
-# decode at L = 4, from random register values, and a start from unknown state that must leave
-# reset with every handshake and interrupt output known
+# decode at L = 4 and a Chase job, from random register values, and a start from unknown state
+# that must leave reset with every handshake and interrupt output known
 GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
 GATE_TB_CPP  = $(TOP_TB_CPP) dv/gates/test_gates.cpp
