@@ -6,7 +6,9 @@ the requirements and the plan, and a second reading of the plan followed.
 The descriptor prefetch, the completion writes in flight, the open write
 transfers, the encoder's overlapped frames and the combining write-back were
 reviewed after they were built, against the requirements and the
-specifications without the RTL (DR-23 to DR-29).
+specifications without the RTL (DR-23 to DR-29). The plan of Chase
+post-processing was reviewed in the same way before its design (DR-30 to
+DR-34).
 Each finding below was worked as a concrete case and fixed in the plan or the
 design. The last column names the test or run that covers the case, with the
 make target that runs it. A finding whose cover has not run yet says so.
@@ -165,3 +167,28 @@ make target that runs it. A finding whose cover has not run yet says so.
      - high
      - The CPL cause is also set when at least one record is not yet signalled and the completion ring is full.
      - ``review_coalesce_full_ring`` (``test-top``): COALESCE_COUNT of 64 on a ring of 8, three interrupts each with the eighth record.
+   * - DR-30
+     - A (2048, 1723) L = 4 descriptor of the previous release, with zero reserved fields. If Chase were off at T = 0 only with P = 1, P = 0 would make every such job INVALID, and fields placed in the ignored bytes 0x0D or 0x38 would switch on from the junk that software may leave there.
+     - high
+     - T in FLAGS bits 9:7 and P − 1 in bits 15:10, which software already writes as zero. All zeros is off, and the Chase fields are checked only when T is above zero. A capability bit and VERSION 1.1 show the feature.
+     - Every earlier test runs unchanged (``make test``). ``chase_validation`` (``test-data``): each Chase limit (T = 7, C = 0, P above 2^T, T above E, the fields in an encode descriptor) completes INVALID, CHASE_P with T = 0 is ignored, and junk in bytes 0x0D and 0x38 with Chase off changes nothing.
+   * - DR-31
+     - A combining job at N = 1,024, L = 4, T = 4, P = 16 whose write-back has finished before the regular CRC fails. An abort during pattern 5 would give ABORTED, which says the buffer is untouched, so software resubmits and the transmission is added twice.
+     - high
+     - Abort follows the rule of every combining job: none after the load has ended, patterns included. A job without combining ends ABORTED once its in-flight steps have retired, and writes nothing.
+     - ``chase_abort_each_pattern`` (``test-data``): an abort at each pattern of a combining Chase job and of a plain Chase job, the record, the combining buffer and the output against the model.
+   * - DR-32
+     - L = 8, P = 64, C = 11: up to 520 paths are checked after the regular attempt, so about 22 % of the frames that no pattern corrects return CRC_OK with a wrong payload, against 0.4 % without Chase.
+     - medium
+     - The interface specification states the false-pass rate against C, L and P, and firmware chooses. make accuracy counts a wrong payload with CRC_OK set as a frame error and reports its rate.
+     - ``chase_wrong_path_passes`` (``test-data``): a pattern passes on a wrong path, bit-exact to the model. The Chase rows of ``make accuracy`` report the rate of wrong payloads with CRC_OK set.
+   * - DR-33
+     - A combining job at N = 32,768 whose regular attempt fails. A two-pass search of the channel buffer for the least reliable positions takes about 1,056 cycles, competes with the job's own write-back for the buffer's read port, and is a loop that searches a RAM.
+     - medium
+     - The front end ranks the T least reliable transmitted positions while it loads the buffer, one set per buffer, with no search, no port contention and nothing to abort.
+     - ``test-rank``: the ranking stage against an independent reference on random, all-equal, saturated, shortened, punctured and combined frames. ``chase_ranking`` (``test-data``): pattern attempts on such frames against the model. The ranking proof of ``make formal`` at N = 32.
+   * - DR-34
+     - Job n (N = 2,048, L = 4) passes on pattern 2 and re-reads rank 1 for about 40 cycles while job n + 1 (N = 1,024) starts its root f step on the other buffer. An override that still held job n's positions and pattern would force job n + 1's LLRs at matching positions.
+     - medium
+     - The sequencer latches the buffer, the pattern enable and j at each attempt's first step and tags every channel read with them, and the override acts only on tagged reads of its own attempt, with an assertion that it never touches the other buffer.
+     - ``chase_dr34_back_to_back`` (``test-data``): a Chase job followed by a job of another N that starts as early as the interlock allows, bit-exact to the model. The override proof of ``make formal``.

@@ -50,6 +50,10 @@ The model lives in ``dv/model`` (namespace ``pcp``, header
        ``spc_step_penalty``, ``metric_add``, ``list_steps``
      - the candidate and ordering rules that ``decode_list`` and the list
        manager testbench share
+   * - ``chase_rank``, ``chase_apply``
+     - the T transmitted positions of lowest key (abs(l_i), i) in the channel
+       buffer content, rank 0 first, and the channel vector of pattern j with
+       ±31 at the ranked positions
    * - ``crc``, ``encode``
      - the CRC register of the decoder specification and the two-pass
        systematic encoder of the encoder specification, with rate matching
@@ -62,6 +66,15 @@ The job layer covers every decode job. At L > 1 it checks the CRC of the
 ranked paths in order and returns the first that passes, or rank 0 with
 CRC_OK clear. An adaptive job runs ``decode_l1`` first and, when its CRC
 fails, ``decode_list`` at Lmax, with ATTEMPTS of 2 and the two bounds added.
+A job with ``CHASE_T`` above zero whose last regular attempt fails its CRC
+decodes patterns 0 to P − 1 in order at the list size of that attempt, each
+on ``chase_apply`` of the channel buffer content and its ranking, until one
+passes. ``DecodeJob`` lists the bound
+of every attempt in ``attempt_bounds`` (``bound`` is their sum) and the
+passing pattern in ``passing_pattern`` (−1 when none passed or none ran),
+and the record carries ATTEMPTS and the CHASE byte. ``failed_record`` keeps
+RAN alone of the CHASE byte for a job that ended after its attempts
+started, and clears it otherwise.
 
 ``decode_list`` checks two invariants on every frame and throws when either
 fails. After every candidate step the survivors must equal the min(L, 2A)
@@ -191,6 +204,33 @@ Model self-test
      - LIST_USED, ATTEMPTS, CRC_OK and the bound at L = 2, 4 and 8, no passing
        path, no CRC, adaptive jobs that pass at L = 1 and that retry, the
        validation row on L·N above N_MAX
+   * - chase rank
+     - hand-worked rankings: 32 equal LLRs (positions 0 to 3), the same
+       punctured to E = 20 (12 to 15, the inserted zeros left out), saturated
+       input of both signs at T = 6, a shortened frame at T = 1, 4 and 6, the
+       same input punctured, combining sums with cancelling signs, a tie in
+       magnitude and a weak shortened sum left out; T above E throws
+   * - chase patterns
+     - the vectors of patterns 0, 1, 2, 5 and 7 of an 8-entry channel with
+       ranked positions 2, 4 and 5, where a zero LLR has hard decision 0
+   * - chase fields
+     - the CHASE_T and CHASE_P bits, P = 64 from 63, every Chase row of the
+       validation table, CHASE_P ignored at T = 0, Chase fields in an encode
+       descriptor, Chase at L = 1 in a build without lists, the CHASE byte
+       through the record packing and ``record_from_image`` with the
+       reserved bytes 0x14 to 0x1F, ``failed_record`` with and without
+       attempts
+   * - chase jobs
+     - frames of (1024, 512) with CRC-11 found by a seed search inside the
+       test, rebuilt from ``decode_l1``, ``decode_list``, ``chase_rank``,
+       ``chase_apply`` and the CRC: a job whose regular attempt passes, at
+       L = 1 (T = 4, P = 16) a pattern k above 0 passing and no pattern
+       passing, the regular codeword with ``OUT_CODEWORD`` when none passes,
+       at L = 4 (T = 3, P = 8) a pattern above 0 passing, and the same frame
+       as an adaptive job at Lmax = 4 (ATTEMPTS, LIST_USED, CHASE, CRC_OK,
+       output and the bound of each attempt); with ``CHASE_T`` of 0 and
+       ``CHASE_P`` of 63 the record, output and bound equal those without
+       Chase at L = 1 and 4
    * - galois
      - 247 encode cases from N = 8 to 32,768 (K of 1, 2, N/2, N − 1, N and
        random; full length, shortened and punctured; CRC lengths 0 to 24
@@ -253,7 +293,8 @@ Accuracy
 --------
 
 ``make accuracy`` runs outside make test (about 11 minutes on an 8-core
-machine). For each code it draws 10,000 frames per Eb/N0 point
+machine for the rows without Chase, and 85 minutes for the Chase rows on a
+shared one; ``ACCURACY_ROWS=plain`` or ``chase`` runs one part). For each code it draws 10,000 frames per Eb/N0 point
 (steps of 0.25 dB), decodes them with the fixed-point model and with a
 floating-point min-sum decoder in NumPy on the same received values, and
 interpolates the Eb/N0 at FER 10⁻² on a logarithmic scale. The requirement
@@ -318,15 +359,92 @@ node rules at L > 1, including the limited flips of rate-1 and SPC leaves.
      - 3.67 dB
      - 0.03 dB
 
+The Chase rows decode the same CRC-11 codes at L = 1 and L = 4 with
+``CHASE_T`` of 4 and ``CHASE_P`` of 16, as decode jobs of the model with
+``OUT_CODEWORD``. The floating-point reference runs the same attempt
+sequence on y. It ranks the positions by abs(y) with ties to the lower index,
+gives the ranked positions of pattern j the value ±10⁶ by the rule of the
+decoder specification, and selects as the regular attempt does. The FER
+without Chase is taken from the same fixed-point jobs, because a regular
+attempt that fails its CRC has returned a wrong codeword. A wrong codeword
+with CRC_OK set counts as a frame error, and the last column gives the
+number of such frames over every point of the row. A Chase row ends at the
+first point where the three rates are below 10⁻².
+
+.. list-table::
+   :header-rows: 1
+
+   * - code (CRC-11, T = 4, P = 16)
+     - L
+     - FER 10⁻², fixed point
+     - FER 10⁻², floating point
+     - gap
+     - FER 10⁻² without Chase
+     - gain
+     - wrong with CRC_OK, fixed point
+   * - (1024, 512)
+     - 1
+     - 2.76 dB
+     - 2.70 dB
+     - 0.06 dB
+     - 2.81 dB
+     - 0.05 dB
+     - 13 of 50,000
+   * - (1024, 860)
+     - 1
+     - 4.51 dB
+     - 4.47 dB
+     - 0.04 dB
+     - 4.63 dB
+     - 0.12 dB
+     - 21 of 50,000
+   * - (2048, 1723)
+     - 1
+     - 4.31 dB
+     - 4.27 dB
+     - 0.04 dB
+     - 4.35 dB
+     - 0.04 dB
+     - 35 of 50,000
+   * - (1024, 512)
+     - 4
+     - 1.99 dB
+     - 1.98 dB
+     - 0.01 dB
+     - 2.04 dB
+     - 0.05 dB
+     - 21 of 40,000
+   * - (1024, 860)
+     - 4
+     - 3.76 dB
+     - 3.74 dB
+     - 0.02 dB
+     - 3.84 dB
+     - 0.08 dB
+     - 50 of 40,000
+   * - (2048, 1723)
+     - 4
+     - 3.65 dB
+     - 3.64 dB
+     - 0.02 dB
+     - 3.69 dB
+     - 0.04 dB
+     - 62 of 30,000
+
+The points of the L = 4 rows draw the same frames as the rows without
+Chase, and the FER without Chase crosses 10⁻² at the same Eb/N0 as in the
+table above.
+
 Top-level data tests
 --------------------
 
 ``make test-data`` builds ``build/data/vl/Vpcp_top`` from ``dv/data`` and
-runs every test of the data suite in one process on seed 1 (``DATA_SEED``
+runs every test of the data suite on seed 1 (``DATA_SEED``
 selects another). Each test starts from reset, places its rings at random
 64-bit bases, builds descriptors, masks and inputs, predicts each job with
-the model and compares STATUS, FLAGS, LIST_USED, ATTEMPTS, TAG, RING_INDEX,
-reserved bytes, every output byte and the guard bytes around the output.
+the model and compares STATUS, FLAGS, LIST_USED, ATTEMPTS, CHASE, TAG,
+RING_INDEX, reserved bytes, every output byte and the guard bytes around the
+output.
 Unless stated, the memory runs with random latency of 1 to 40 cycles,
 backpressure on every channel, and reordering and interleaving across IDs.
 
@@ -385,6 +503,15 @@ backpressure on every channel, and reordering and interleaving across IDs.
        abort aimed at its decode, an abort aimed at its select and a result
        write error, each followed by two jobs of other profiles that must
        complete (DR-5); the failed compile leaves no tag
+   * - ``error_bound_encode_mask`` to ``error_bound_input_list``
+     - an N = 32,768 job with SLVERR on an early burst of one read client
+       (the encoder's mask or payload, the decoder's mask, LLR input or
+       combining buffer, or the second entry of an LLR scatter list), and
+       an abort written 9 cycles after the last beat of the failed
+       transfer's bursts at the master port, with CPL_EN clear so that the
+       job is still in flight. The record must carry DMA_ERROR and the
+       model's other fields, nothing may be written to the job's buffers,
+       and a job behind it must be exact
    * - ``long_write_back``
      - write channel ready 15 % of cycles, three N = 32,768 encode jobs, then
        a (32768, 29492) decode followed by short decodes (DR-9)
@@ -468,6 +595,65 @@ backpressure on every channel, and reordering and interleaving across IDs.
      - 28 queued jobs of N from 32 to 2,048 changing at every job, adaptive
        jobs of each outcome at random Lmax between plain jobs at L = 1 and
        L > 1, some with ``OUT_CODEWORD``
+   * - ``chase_pattern_passes``
+     - (256, 136) with CRC-8, T = 4 and P = 16 at L = 1, 2, 4 and 8, adaptive
+       at Lmax = 4 and (T = 5, P = 32) at Lmax = 8, and T = 1 and T = 6 at
+       L = 1, on frames found by the model whose last regular attempt fails
+       and whose pattern passes with the sent codeword, every other one with
+       ``OUT_CODEWORD``; then a (128, 72) frame that passes on a pattern of 32
+       to 63. Every Chase test checks the job model against the attempt
+       sequence rebuilt from ``decode_l1``, ``decode_list`` and a ranking and
+       pattern written in the test
+   * - ``chase_all_patterns_fail``
+     - (128, 72) with CRC-8 and P = 2^T at T = 1 to 6 across L = 1 to 8 and
+       adaptive, every pattern failing; CHASE 0x80 and the output of the
+       same frame with Chase off
+   * - ``chase_wrong_path_passes``
+     - (128, 64) with a 3-bit CRC at L = 1, 4 and 8, a pattern whose wrong
+       path passes the CRC, with and without ``OUT_CODEWORD`` (DR-32)
+   * - ``chase_saturated_ties``
+     - N = 32 at L = 8 with every input byte at or beyond ±31, so that every
+       magnitude ties, at E of 32, 27 and 31 and punctured to 24, with wrong
+       signs mostly on the lowest transmitted positions; a pattern passes
+   * - ``chase_combine_out_codeword``
+     - combining Chase jobs at L = 1, 2, 4 and adaptive Lmax = 8, buffers in
+       one piece and behind a list, a pattern passing or every pattern
+       failing, then ``OUT_CODEWORD`` alone for each outcome; the buffer
+       must hold the sums, never pattern values
+   * - ``chase_validation``
+     - junk in descriptor bytes 0x0D and 0x38 to 0x3F of L = 1, L = 4,
+       adaptive and punctured jobs with Chase off, ``CHASE_P`` with T = 0,
+       T = 6 with P = 64 and T equal to E; then T = 7, C = 0, P above 2^T,
+       T above E and Chase bits in encode descriptors, each INVALID with no
+       access but the descriptor read and the record write (DR-30)
+   * - ``chase_abort_each_pattern``
+     - (256, 136) jobs whose eight (L = 1) or six (L = 4) patterns all fail,
+       aborted at about five points per attempt from the last LLR beat to the
+       end of the job, each followed by a plain job; ABORTED must report an
+       ATTEMPTS count within the job's, CHASE 0x80 exactly when a pattern
+       started, no output write, and every pattern must be hit. The same
+       sweep on a combining job from 24 cycles after its reads end must
+       complete OK with the sums every time (DR-31)
+   * - ``chase_ranking``
+     - ten codes: full length, shortened, punctured and combining, at
+       L = 1 to 8 with T of 5 or 6 and P = 2^T, half with magnitudes from a
+       set of three so that ranks tie; each frame passes on a pattern above
+       zero (DR-33)
+   * - ``chase_dr34_back_to_back``
+     - a (1024, 540) job at L = 4 that passes on pattern 2 or later,
+       followed at once by an N = 512 or 2,048 job whose frame the model
+       decodes differently when that pattern is forced onto it, and by a
+       third job, with reads of 1 to 8 cycles (DR-34)
+   * - ``chase_record_cycles``
+     - the same frame with Chase off and on, at L = 1, 2 and 4 and adaptive;
+       the decode cycles per pattern must be within 5 % and 16 cycles of the
+       regular attempt's, and SELECT_CYCLES must grow by at least one cycle
+       per pattern
+   * - ``chase_reset``
+     - block and memory reset at four points of the patterns of a (256, 136)
+       job at L = 4, and STOP during its patterns until IDLE followed by a
+       reset of the block alone; the first register read is taken in the
+       first cycle after reset, and the same jobs must be exact afterwards
    * - ``comb_transmissions``
      - transmissions 1 to 4 of one frame combined into a zeroed buffer at
        N = 32, 256, 1,024 and 4,096, AWGN from −1 to 2 dB, one code with
@@ -611,8 +797,10 @@ tests set both flags from the record rules of the interface specification
 and the fault they inject.
 
 The reduced builds run as two suites of make test, ``data-nolist`` with the
-list and adaptive tests and ``random_traffic_1``, and ``data-nocombine`` with the
-combining tests and ``random_traffic_2``. The model takes the build's options
+list and adaptive tests, ``chase_pattern_passes``, ``chase_all_patterns_fail``,
+``chase_abort_each_pattern``, ``chase_reset`` and ``random_traffic_1``, and
+``data-nocombine`` with the combining tests, ``chase_combine_out_codeword``,
+``chase_ranking`` and ``random_traffic_2``. The model takes the build's options
 from the same defines, so a job that needs the missing feature expects
 UNSUPPORTED and every other job is exact. These tests are linked into the
 reduced binaries of the top-level testbench, so each configuration is
@@ -663,7 +851,9 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
      - L = 1 at any N, L = 2, 4 and 8 and adaptive jobs with Lmax = 8 at N
        up to 4,096 with L·N within N_MAX, random K, E by shortening or
        puncturing, CRC lengths 0 to 24 with random polynomials, reliability,
-       shuffled and periodic masks, profile IDs reused with flushes
+       shuffled and periodic masks, profile IDs reused with flushes; Chase on
+       30 % of the jobs with a CRC up to N = 8,192, T of 1 to 6, P up to 2^T
+       where N ≤ 256 and L ≤ 2, up to 8 to N = 2,048 and up to 3 beyond
    * - frames
      - noiseless, saturated with a few flipped signs, BPSK over AWGN at −1
        to 6 dB Eb/N0, or random bytes, so that CRC failures and adaptive
@@ -729,19 +919,28 @@ abort before every input beat has arrived must end the job ABORTED with
 LIST_USED and ATTEMPTS of 0. An aborted job reports 0 and 0, 1 and 1
 (L = 1 and adaptive), L and 1 (list) or Lmax and 2 (adaptive). A failed
 result write reports the attempts the model gives, a failed result list or
-write of the sums any prefix of them, and any other failed read none.
+write of the sums any prefix of them, and any other failed read none. A
+Chase job may also end with the list size of its last regular attempt and
+any count from its regular attempts to the model's ATTEMPTS, with CHASE 0x80
+exactly when the count passes its regular attempts and 0 otherwise.
 A combining job queued behind another job on its buffer accepts either
 outcome of any abort, because its bursts cannot be told from that job's by
 address.
 
 Aborts are also aimed at jobs with an injected error. For a read error, an
 abort written more than 4 cycles before the error response reaches the port
-must end a fetched job ABORTED. One written more than 256 cycles after every
-read burst issued up to the error has ended must leave the job's own status,
-and either outcome is accepted in between. These two margins are the
-testbench's allowance for the block's internal latency, not figures of the
-specification. For the late aborts the record is held back with CPL_EN
-clear, so that the abort still finds the job in flight. An abort of a halted
+must end a fetched job ABORTED. This margin is the testbench's allowance for
+the block's internal latency, not a figure of the specification. One written
+more than 8 cycles after the last beat of the failed transfer's bursts must
+leave the job's own status, and either outcome is accepted in between. The
+failed transfer's bursts are the reads of its client in its buffer and,
+for a buffer behind a scatter list, the reads of the list's entries,
+including any burst accepted after the error response. The interface specification presents the
+failed beat at the client port once these have returned and gives the DMA no
+further delay, so the beat is taken to be valid in the cycle after the last
+of them, and the 8 cycles are the specification's bound from that cycle.
+For the late aborts the record is held back with CPL_EN clear, so that the
+abort still finds the job in flight. An abort of a halted
 ring's failed entry must have no effect. The write-back list fault breaks one
 entry of a combining list on its second read, the write-back's, after the
 load has read every entry once. The record must report DMA_ERROR, or
@@ -802,6 +1001,14 @@ beside them and reports coded bits per cycle from the spacing of the first
 and last encode records (target 32). The list run queues eight (2048, 1723)
 frames with an 11-bit CRC at L = 4 and reports the worst ratio of ``CYCLES``
 to the list bound (target 1.15).
+
+The Chase decode run repeats the decode run with an 11-bit CRC, T = 4 and
+P = 16, on eight frames that the model decodes at once, and reports the same
+ratio and the payload throughput (targets 1.1 and 1 Gbit/s). The Chase
+pattern run decodes one frame with Chase off and on, (32768, 29492) at L = 1
+with four patterns and (2048, 1723) at L = 4 with eight, all failing, and
+reports the decode cycles that the patterns add per pattern over the bound of
+a pattern attempt (targets 1.1 and 1.15).
 
 The adaptive run decodes 2,000 (2048, 1723) frames with the 11-bit CRC at
 4.35 dB, once as adaptive jobs at Lmax = 8 and once as plain L = 1 jobs, and
@@ -880,11 +1087,14 @@ rules.
      - none
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
-17, 48 streams of 360 jobs, in 26 minutes with two processes on a loaded
-machine, and all 48 passed. The counts below are their sums. That run was
-made before the last timing changes of the RTL. On the release, 47 of the 48
-streams pass, and the second stream of seed 8 ends an encode job aborted
-after its mask read failed with ABORTED where the test expects DMA_ERROR.
+17, 48 streams of 360 jobs, and all 48 passed. That run used a model of an
+intermediate state of this release, built before the last changes to the
+ranking, the selector and the read-error paths, with an abort margin of
+8 cycles, which is stricter than the 12-cycle bound the traffic checks now.
+It was not repeated on the final RTL. Seeds 15 to 17 ran in a second ``make random-long``
+(``RANDOM_LONG_SEEDS``) beside the first, so up to three processes ran at
+once on a loaded machine, and the run took 25 minutes. The counts below are
+their sums.
 
 .. list-table::
    :header-rows: 1
@@ -893,46 +1103,49 @@ after its mask read failed with ABORTED where the test expects DMA_ERROR.
    * - jobs and events
      - count
    * - decode jobs, combining jobs included
-     - 9,351
+     - 9,245
    * - decode jobs OK at L = 1, 2, 4 and 8
-     - 2,875, 792, 825, 948
+     - 2,816, 767, 808, 896
    * - adaptive jobs OK, and those retried
-     - 1,861, 1,187
+     - 1,786, 1,136
    * - OK decode jobs whose CRC failed
-     - 3,040
+     - 2,768
+   * - Chase jobs OK at L = 1, in lists and adaptive, those that ran patterns,
+       and those that passed on one
+     - 577, 480, 552, 847, 103
    * - encode jobs
-     - 9,228
+     - 9,153
    * - combining jobs, and those queued behind another on their buffer
-     - 2,773, 577
+     - 2,673, 571
    * - combining records with the sums written, undefined, untouched
-     - 2,112, 103, 444
+     - 1,968, 100, 469
    * - descriptors that failed validation
-     - 1,180
+     - 1,243
    * - error responses on a mask, input, input list, result, result list,
        combining read, combining list, combining write and the write-back's
        list walk
-     - 134, 167, 139, 173, 125, 32, 30, 71, 116
+     - 155, 187, 147, 165, 114, 41, 26, 68, 116
    * - write-back list walks broken, of which reported COMB_UNDEFINED
-     - 66, 66
+     - 70, 69
    * - failed write-backs that left old and new bytes
-     - 78
+     - 70
    * - noiseless frames decoded exactly, codeword outputs re-encoded
-     - 778, 1,458
+     - 772, 1,411
    * - aborts, of which must abort, either, after write-back began, no effect
-     - 4,290, 1,436, 567, 252, 1,240
+     - 4,431, 1,497, 558, 286, 1,237
    * - jobs under an either-outcome abort that ended ABORTED, with their own
        status
-     - 319, 337
+     - 323, 225
    * - aborts aimed at jobs with an injected error (own status kept,
        ABORTED, either), and at a halted ring's failed entry
-     - 571 (134, 248, 163), 174
+     - 609 (252, 263, 50), 166
    * - STOP until IDLE, resets of the block alone, of block and memory,
        jobs lost to them
-     - 309, 48, 48, 570
+     - 262, 48, 48, 679
    * - failed descriptor reads, failed record writes
-     - 223, 219
+     - 220, 211
    * - cycles
-     - 20.1 million
+     - 24.3 million
 
 The decode core's own testbench finds the decode cycles of every job that
 does not wait for the selector equal to the bound. The default build of
@@ -946,9 +1159,9 @@ Proofs, coverage and mutants
 ``make formal`` proves ordering, exclusive ownership, no loss and bounded
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
-completion writer, the list manager and the channel buffers of the LLR front
-end, and checks the DMA write side to a bounded depth. Every other proof is a
-full proof, by PDR or by k-induction. Each has a cover run that shows its
+completion writer, the list manager, the channel buffers of the LLR front
+end and its ranking of the least reliable positions, and checks the DMA
+write side and the hold of combining reads to a bounded depth. Every other proof is a full proof, by PDR or by k-induction. Each has a cover run that shows its
 constraints still reach the interesting cases.
 ``make formal-sim`` runs the same properties as concurrent assertions under
 random stimulus, and fails when its stimulus reaches a cover too rarely.
@@ -1055,9 +1268,49 @@ completion writer (``free_a``).
      - a combining read is requested only when no combining write-back is in
        progress and none of its writes awaits a response
 
+The ranking of the least reliable positions (``pcp_llr_rank``) is proved at
+N = 32 with 16 lanes, so that each load has two chunks. Loads go to either
+buffer one at a time, each after a clear, with the chunks in order, up to two
+idle cycles in a load, and a drop at any cycle. The frame, E, PUNCTURE and
+the target buffer are free at every start, and every LLR but −32 can occur.
+The reference takes a window of the frame and its transmitted positions. A
+set matches it when its first min(6, count) slots hold positions of the
+window in increasing key (abs(l_i), i), each with its own magnitude, the
+other slots are empty, and every transmitted position left out has a higher
+key than the last slot of a full set.
+
+It is a full proof by k-induction of depth 2 with bitwuzla, which took 238 s
+on one core. The induction step holds because every stage in flight is
+checked against its window: each pair and half set, the chunk set, and the
+held set against the chunks merged so far. The windows are checked at one free
+position that stays the same for the whole run and stands for every position,
+so that each step reasons about a single frame entry. ``make formal-sim``
+checks every position. A copy of the ranking that gives a tie in magnitude
+to the higher position, or that drops lane 13 of every chunk, fails the proof
+and also fails from reset within six cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``rank_a``
+     - after each merge into a buffer's set, the set matches the reference
+       over the chunks merged so far
+   * - ``ended_a``, ``drain_a``
+     - a load ends only once every chunk is merged, and at most four cycles
+       after its last chunk
+   * - ``stay_a``
+     - a buffer's set changes only when the buffer is cleared or a chunk is
+       merged into it
+
 The DMA write side is checked in ``pcp_dma_wr`` with its four channels, their
-scatter-list walkers, burst splitters and write buffers, at the real sizes,
-because the package fixes them. Two clients are active, the completion writer
+scatter-list walkers, burst splitters and write buffers, at the real sizes
+except for two limits. These are parameters of ``pcp_dma_wr``: ``OPEN_MAX``,
+the transfers open per client (4 in the shipped build), and ``OUTSTANDING``,
+the write bursts outstanding (8). The proof sets them to 2 and 4, so that both
+limits are reached early in the run. Two clients are active, the completion writer
 and the combining write-back, so requests from both meet at the address
 arbiter, the data channel and the response path. Requests, beats, list
 entries, done handshakes, AWREADY, WREADY and write responses are free, under
@@ -1088,10 +1341,10 @@ transfer is caught only when that slot is closed (``issue_open_a``).
        beat whose index equals that AW's AWLEN, so each burst carries
        AWLEN + 1 beats
    * - ``burst_limit_a``, ``w_room_a``
-     - at most 8 write bursts are outstanding from their AW to their
-       response
+     - at most ``OUTSTANDING`` write bursts are outstanding from their AW to
+       their response
    * - ``open_limit_a``
-     - at most 4 transfers are open per client
+     - at most ``OPEN_MAX`` transfers are open per client
    * - ``done_open_a``, ``done_input_a``
      - a done report is raised only for an open transfer, never for the
        transfer whose beats are still being taken
@@ -1106,29 +1359,70 @@ transfer is caught only when that slot is closed (``issue_open_a``).
        open transfer or an issued burst without its response
 
 The write side is a bounded proof of depth 17 from reset, with ABC's bmc3.
-k-induction at depth 4 does not close (its step fails on ``w_room_a``), and
-the invariants that would tie the property model to the channels' own
-counters and queues have not been written. The cover run reaches a done
-report with DMA_ERROR at step 7, a combining done report while the
-completion writer has bursts outstanding and another combining transfer is
-open at step 9, and a burst issued while both clients have bursts
-outstanding at step 10. These collisions of the two clients lie within the
-depth.
+A full proof by k-induction would need invariants that tie the property
+model to the channels' own counters and queues, and these have not been
+written. The cover run reaches a done report with DMA_ERROR at step 7, a
+combining done report while the completion writer has bursts outstanding and
+another combining transfer is open at step 9, and a burst issued while both
+clients have bursts outstanding at step 10. Two open transfers of the
+completion writer hold back its next request for a second cycle at step 10
+(``open_limit_c``), and four outstanding bursts hold back a further burst for
+a second cycle at step 14 (``burst_limit_c``). Both limits are therefore
+reached and held within the depth, and ``burst_limit_a``, ``w_room_a`` and
+``open_limit_a`` are checked at them. A copy that lets a third transfer open
+fails the proof. The shipped limits, and any fault that needs more than 17
+cycles from reset, are left to ``make formal-sim``, which runs the shipped
+build and whose stimulus holds 8 bursts outstanding, and 4 combining
+transfers open, in most of its cycles.
 
-Four open transfers of one client and eight outstanding bursts are both
-first reached at step 18, past the depth, so ``burst_limit_a``, ``w_room_a``
-and ``open_limit_a`` are checked by the proof only below their limits. A
-proof of depth 19 would hold both limits, but each added step about doubles
-the run time of the proof, so the depth stays at 17. A copy that lets a
-ninth burst through, or a fifth transfer open, passes the proof and fails
-``make formal-sim``, whose stimulus holds 8 bursts outstanding, and 4
-combining transfers open, in most of its cycles. Any other fault that needs more than 17 cycles from reset is likewise
-left to the simulator run. The hold of combining reads in ``pcp_dma``
-(``comb_hold``) is not proved. It is the OR of the combining client's raised
-request and the busy signal above.
+The hold of combining reads is checked in ``pcp_dma``, with the same two
+write limits set through its parameters ``WR_OPEN_LIMIT`` and
+``WR_BURST_LIMIT``. A combining write is outstanding from the cycle its
+client raises the request until its done report is taken, and each of its
+bursts from its grant at the write address arbiter until its response. A
+combining read is issued when the read address arbiter grants a burst of the
+combining read client, because the address queue passes grants to the port in
+order. The proof script replaces the channels of every other client, and the
+data buffers of the two combining clients, with free inputs, so the rest of
+the DMA is checked against any behaviour of those parts. Client inputs, AXI
+ready signals and read data are free, under two contracts only:
+
+* a write response comes only for a write burst that has been granted and has
+  not yet had its response
+* a read beat with the scatter-list fetch ID is a last beat
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``comb_hold_a``
+     - a combining read burst is granted only while no combining write
+       request is raised, no combining transfer is open and no combining
+       write burst awaits its response
+
+The hold is a bounded proof of depth 19 from reset, with ABC's bmc3. Its
+cover run reaches, at step 9, a combining read burst waiting while a
+combining write burst awaits its response (``comb_held_c``), a combining read
+granted in the cycle after a combining done report (``comb_freed_c``), and two
+open combining transfers holding back a third request for a second cycle
+(``open_limit_c``). Four outstanding combining bursts hold back a fifth for a
+second cycle at step 17 (``burst_limit_c``). A k-induction run at depth 3
+fails in its step. A full proof would need invariants on the write channel's
+transfer slots and queues, on its scatter-list walker and on the read
+engine's list-fetch owners. A copy whose hold leaves out the busy signal of
+the combining write client fails both the proof and ``make formal-sim``. The
+simulator run drives the completion writer, the combining write-back, the
+LLR read and the combining read, with combining writes in one phase of three,
+and a memory that answers in order. It fails when fewer than 100 combining
+read bursts, 100 combining writes or 100 cycles of a combining read held
+behind a combining write burst occur.
 
 The run times below are those of ``make formal`` in a clean-clone run of
-``.ci/run`` on 8 cores while other jobs shared the machine.
+``.ci/run`` on 8 cores while other jobs shared the machine. Those of the
+``dma_wr`` and ``dma`` tasks are from a run of ``make formal`` with two jobs,
+on 8 cores that carried a load of about 14.
 
 .. list-table::
    :header-rows: 1
@@ -1161,11 +1455,19 @@ The run times below are those of ``make formal`` in a clean-clone run of
    * - ``dma_wr`` bmc
      - ABC bmc3
      - bounded, 17
-     - 159 s
+     - 128 s
    * - ``dma_wr`` cover
      - smtbmc with yices
      - 20
-     - 395 s
+     - 124 s
+   * - ``dma`` bmc
+     - ABC bmc3
+     - bounded, 19
+     - 70 s
+   * - ``dma`` cover
+     - smtbmc with yices
+     - 24
+     - 120 s
 
 Coverage
 ~~~~~~~~
@@ -1176,7 +1478,8 @@ test plan's cover points. The top-level models of ``make test`` are built
 with coverage, so after ``make test`` the target builds only the unit models
 below. The top-level and data testbenches leave their data beside their
 models in ``make test``, and a run of them that is newer than the model is
-taken as it is. Every other suite runs again with its data written to
+taken as it is. Both spread their tests over ``JOBS`` worker processes, the
+longest first, and each test writes a coverage file of its own. Every other suite runs again with its data written to
 ``build/coverage``, where each run has a folder of its own.
 
 .. list-table::
