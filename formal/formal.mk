@@ -54,6 +54,9 @@ FORMAL_DEFS_list     := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
 FORMAL_DEFS_llr_fe   := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
 FORMAL_DEFS_llr_rank := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=16
 
+# the ranking's induction step is proved with bitwuzla, because yices did not close it within
+# 10 minutes
+
 # the list manager proves the survivor order first, and its other properties assume it. The
 # leaf-slot operands selected ahead of the candidate load are proved apart, with boolector, which
 # closes that proof where yices runs out of time.
@@ -64,7 +67,7 @@ FORMAL_TASKS_dma_wr := bmc cover
 FORMAL_TASKS_dma    := bmc cover
 
 # the longest tasks start first, so that under -j the short ones fill in beside them
-FORMAL_LONGEST     := list.prove_sort dma.cover dma_wr.bmc dma.bmc dma_wr.cover
+FORMAL_LONGEST     := list.prove_sort llr_rank.prove dma.cover dma_wr.bmc dma.bmc dma_wr.cover
 FORMAL_TASKS       := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
                         $(proof).$(task)))
 FORMAL_RESULTS     := $(patsubst %,$(FORMAL_BUILD)/%.result,$(foreach task,$(FORMAL_LONGEST),$(filter $(task),$(FORMAL_TASKS))) \

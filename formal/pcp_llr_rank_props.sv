@@ -13,6 +13,7 @@ module pcp_llr_rank_props
   input  logic [N_MAX-1:0][CH_W-1:0] frame_i,
   input  logic                       gap_i,
   input  logic                       kill_i,
+  input  ch_pos_t                    watch_i,
   output logic                       done_o,
   output logic                       killed_o,
   output logic [1:0]                 loaded_o
@@ -130,14 +131,16 @@ module pcp_llr_rank_props
   // A set holds the T lowest (magnitude, index) of the transmitted positions of a window of the
   // frame, those below hi taking part, when its first min(T, count) slots hold positions of the
   // window in increasing key, each with its own magnitude, and every other position of the window
-  // has a higher key than the last of them. Windows start at a constant, so that no position is
-  // looked up.
+  // has a higher key than the last of them. The last clause also asks for all T slots to be
+  // taken, which a correct set implies, so that induction needs no counting argument. Windows
+  // start at a constant, so that no position is looked up.
   function automatic logic holds(input logic [N_MAX-1:0][CH_W-1:0] frame,
                                  input logic [N_MAX_LOG2:0] first, input logic [N_MAX_LOG2:0] last,
                                  input int unsigned base, input int unsigned width,
                                  input logic [N_MAX_LOG2:0] hi, input logic [CHASE_T_MAX-1:0] valid,
                                  input chase_rank_t pos,
-                                 input logic [CHASE_T_MAX-1:0][CH_W-2:0] mag);
+                                 input logic [CHASE_T_MAX-1:0][CH_W-2:0] mag,
+                                 input logic every, input ch_pos_t watch);
     logic                       match;
     logic [N_MAX_LOG2:0]        low;
     logic [N_MAX_LOG2:0]        high;
@@ -168,6 +171,9 @@ module pcp_llr_rank_props
     end
 
     for (int unsigned i = base; i < base + width; i++) begin
+      if (!every && (ch_pos_t'(i) != watch)) begin
+        continue;
+      end
       llr    = frame[i];
       listed = 1'b0;
       for (int unsigned k = 0; k < CHASE_T_MAX; k++) begin
@@ -176,10 +182,29 @@ module pcp_llr_rank_props
         match &= !here || (mag[k] == (CH_W - 1)'(llr[CH_W-1] ? -llr : llr));
       end
       match &= ((N_MAX_LOG2 + 1)'(i) < low) || ((N_MAX_LOG2 + 1)'(i) >= high) || listed ||
-               ({(CH_W - 1)'(llr[CH_W-1] ? -llr : llr), ch_pos_t'(i)} > top);
+               ((slots == (N_MAX_LOG2 + 1)'(CHASE_T_MAX)) &&
+                ({(CH_W - 1)'(llr[CH_W-1] ? -llr : llr), ch_pos_t'(i)} > top));
     end
     return match;
   endfunction
+
+  // The proof checks the windows at one free position that stays the same for the whole run, so
+  // that each induction step reasons about one frame entry. Simulation checks every position.
+  logic every;
+
+`ifdef FORMAL
+  ch_pos_t watch_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_q <= watch_i;
+  end
+
+  assign every = 1'b0;
+
+  watch_m : assume property (@(posedge clk_i) watch_i == watch_q);
+`else
+  assign every = 1'b1;
+`endif
 
   // every stage of the load: the sets, the chunks they hold, and the set of every chunk merged
   logic [N_MAX-1:0][CH_W-1:0]              frame;
@@ -230,7 +255,8 @@ module pcp_llr_rank_props
                   (!u_rank.pair_valid_q || (32'(u_rank.pair_chunk_q) == 32'(pair_chunk)));
 
     held_right = holds(frame, first, last, 0, N_MAX, (N_MAX_LOG2 + 1)'(32'(merged) * CHUNK),
-                       held_valid[target_q], held_pos[target_q], held_mag[target_q]);
+                       held_valid[target_q], held_pos[target_q], held_mag[target_q], every,
+                       watch_i);
 
     // each stage against the window of each chunk it may hold
     set_right  = 1'b0;
@@ -244,7 +270,7 @@ module pcp_llr_rank_props
       end
       set_right |= (32'(set_chunk) == c) &&
                    holds(frame, first, last, c * CHUNK, CHUNK, (N_MAX_LOG2 + 1)'(N_MAX), valid, pos,
-                         mag);
+                         mag, every, watch_i);
 
       for (int unsigned g = 0; g < 2; g++) begin
         for (int unsigned k = 0; k < CHASE_T_MAX; k++) begin
@@ -254,7 +280,7 @@ module pcp_llr_rank_props
         end
         half_right[g] |= (32'(half_chunk) == c) &&
                          holds(frame, first, last, c * CHUNK + g * CHUNK / 2, CHUNK / 2,
-                               (N_MAX_LOG2 + 1)'(N_MAX), valid, pos, mag);
+                               (N_MAX_LOG2 + 1)'(N_MAX), valid, pos, mag, every, watch_i);
       end
 
       for (int unsigned g = 0; g < CHUNK / 2; g++) begin
@@ -265,7 +291,7 @@ module pcp_llr_rank_props
         end
         pair_right[g] |= (32'(pair_chunk) == c) &&
                          holds(frame, first, last, c * CHUNK + g * 2, 2, (N_MAX_LOG2 + 1)'(N_MAX),
-                               valid, pos, mag);
+                               valid, pos, mag, every, watch_i);
       end
     end
   end
@@ -280,7 +306,6 @@ module pcp_llr_rank_props
   logic [1:0][CHASE_T_MAX-1:0][CH_W-2:0] mag_q;
   logic [1:0]                            stay;
   logic [1:0]                            kept;
-  logic                                  empty;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,7 +332,6 @@ module pcp_llr_rank_props
                 (held_mag[b] == mag_q[b]);
       stay[b] = !stay_q[b] || kept[b];
     end
-    empty = (held_valid[target_q] == '0);
   end
 
   // frames hold what the front end writes, never -32
@@ -357,16 +381,23 @@ module pcp_llr_rank_props
   // set that of the chunks merged so far, and a clear leaves the stage empty
   frame_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q == H_IDLE) || frame_ok[target_q]);
-  load_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (phase_q != H_LOAD) ||
-    (order_right && ((merged != '0) || empty) && (!u_rank.chunk_set_valid_q || set_right) &&
-     (!u_rank.half_valid_q || (half_right == '1)) && (!u_rank.pair_valid_q || (pair_right == '1))));
+  order_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q != H_LOAD) || order_right);
+  pair_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q != H_LOAD) || !u_rank.pair_valid_q || (pair_right == '1));
+  half_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q != H_LOAD) || !u_rank.half_valid_q || (half_right == '1));
+  set_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q != H_LOAD) || !u_rank.chunk_set_valid_q || set_right);
+  held_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phase_q != H_LOAD) || held_right);
   clear_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q != H_CLEAR) || (inflight == '0));
   harness_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (phase_q != 2'd3) && ((phase_q == H_IDLE) || !loaded_q[target_q]) &&
     (32'(chunk_q) <= CHUNKS) && (gaps_q <= 2'(GAP_MAX)) &&
-    ((phase_q != H_LOAD) || (chunk_q == '0) || (32'(chunk_q) == CHUNKS) || (inflight != '0)) &&
+    ((phase_q != H_LOAD) || (chunk_q == '0) || (32'(chunk_q) == CHUNKS) || u_rank.pair_valid_q ||
+     (u_rank.half_valid_q && (gaps_q >= 2'd1)) || (u_rank.chunk_set_valid_q && (gaps_q >= 2'd2))) &&
     ((32'(chunk_q) == CHUNKS) || (drain_q == '0)) &&
     ((drain_q < 3'd1) || !u_rank.pair_valid_q) && ((drain_q < 3'd2) || !u_rank.half_valid_q) &&
     ((drain_q < 3'd3) || !u_rank.chunk_set_valid_q));

@@ -26,6 +26,7 @@ module pcp_llr_rank_props_tb;
     .frame_i    (frame),
     .gap_i      (gap),
     .kill_i     (kill),
+    .watch_i    ('0),
     .done_o     (done),
     .killed_o   (killed),
     .loaded_o   (loaded)
