@@ -1332,9 +1332,9 @@ module pcp_queue_tb;
     expect_eq(rdata, 32'h5043_5031, "first read after reset");
 
     cap = 32'(LANES) | (32'(N_MAX_LOG2) << 8) | (LIST_EN ? 32'h3000 : 0) |
-          (32'(LIST_EN) << 16) | (32'(COMBINE_EN) << 17);
+          (32'(LIST_EN) << 16) | (32'(COMBINE_EN) << 17) | (32'h1 << 18);
     reg_expect(R_ID, 32'h5043_5031, "ID");
-    reg_expect(R_VERSION, 32'h0001_0000, "VERSION");
+    reg_expect(R_VERSION, 32'h0001_0001, "VERSION");
     reg_expect(R_CAP, cap, "CAP");
     reg_expect(R_CTRL, 0, "CTRL");
     reg_expect(R_CMD, 0, "CMD");
@@ -1418,7 +1418,7 @@ module pcp_queue_tb;
     reg_write(R_ENC_RING + R_CONS, 32'h55);
     reg_write(R_CPL_RING + R_PROD, 32'h55);
     reg_expect(R_ID, 32'h5043_5031, "ID after write");
-    reg_expect(R_VERSION, 32'h0001_0000, "VERSION after write");
+    reg_expect(R_VERSION, 32'h0001_0001, "VERSION after write");
     reg_expect(R_STATUS, ST_IDLE_BIT, "STATUS after write");
     reg_expect(R_DEC_RING + R_CONS, 0, "DEC_CONS after write");
     reg_expect(R_ENC_RING + R_CONS, 0, "ENC_CONS after write");
