@@ -1087,14 +1087,9 @@ rules.
      - none
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
-17, 48 streams of 360 jobs, and all 48 passed. That run used a model of an
-intermediate state of this release, built before the last changes to the
-ranking, the selector and the read-error paths, with an abort margin of
-8 cycles, which is stricter than the 12-cycle bound the traffic checks now.
-It was not repeated on the final RTL. Seeds 15 to 17 ran in a second ``make random-long``
-(``RANDOM_LONG_SEEDS``) beside the first, so up to three processes ran at
-once on a loaded machine, and the run took 25 minutes. The counts below are
-their sums.
+17, 48 streams of 360 jobs, on the final RTL of this release, and all 48
+passed. It ran four seeds at a time beside other runs on an 8-core machine
+and took about 25 minutes. The counts below are the sums over the streams.
 
 .. list-table::
    :header-rows: 1
@@ -1103,49 +1098,49 @@ their sums.
    * - jobs and events
      - count
    * - decode jobs, combining jobs included
-     - 9,245
+     - 9,323
    * - decode jobs OK at L = 1, 2, 4 and 8
-     - 2,816, 767, 808, 896
+     - 2,844, 806, 781, 886
    * - adaptive jobs OK, and those retried
-     - 1,786, 1,136
+     - 1,863, 1,107
    * - OK decode jobs whose CRC failed
-     - 2,768
+     - 2,664
    * - Chase jobs OK at L = 1, in lists and adaptive, those that ran patterns,
        and those that passed on one
-     - 577, 480, 552, 847, 103
+     - 579, 474, 564, 811, 117
    * - encode jobs
-     - 9,153
+     - 9,178
    * - combining jobs, and those queued behind another on their buffer
-     - 2,673, 571
+     - 2,814, 621
    * - combining records with the sums written, undefined, untouched
-     - 1,968, 100, 469
+     - 2,132, 98, 485
    * - descriptors that failed validation
-     - 1,243
+     - 1,206
    * - error responses on a mask, input, input list, result, result list,
        combining read, combining list, combining write and the write-back's
        list walk
-     - 155, 187, 147, 165, 114, 41, 26, 68, 116
+     - 124, 175, 143, 160, 138, 45, 37, 79, 112
    * - write-back list walks broken, of which reported COMB_UNDEFINED
-     - 70, 69
+     - 63, 62
    * - failed write-backs that left old and new bytes
-     - 70
+     - 76
    * - noiseless frames decoded exactly, codeword outputs re-encoded
-     - 772, 1,411
+     - 750, 1,432
    * - aborts, of which must abort, either, after write-back began, no effect
-     - 4,431, 1,497, 558, 286, 1,237
+     - 4,396, 1,488, 547, 312, 1,215
    * - jobs under an either-outcome abort that ended ABORTED, with their own
        status
-     - 323, 225
+     - 323, 210
    * - aborts aimed at jobs with an injected error (own status kept,
        ABORTED, either), and at a halted ring's failed entry
-     - 609 (252, 263, 50), 166
+     - 600 (255, 263, 45), 170
    * - STOP until IDLE, resets of the block alone, of block and memory,
        jobs lost to them
-     - 262, 48, 48, 679
+     - 253, 48, 48, 577
    * - failed descriptor reads, failed record writes
-     - 220, 211
+     - 244, 217
    * - cycles
-     - 24.3 million
+     - 24.7 million
 
 The decode core's own testbench finds the decode cycles of every job that
 does not wait for the selector equal to the bound. The default build of
