@@ -151,7 +151,7 @@ make target that runs it. A finding whose cover has not run yet says so.
      - STOP is set during a read of decode indices 8 to 11, and the first beat of index 8 returns SLVERR. Until the re-read of index 8 is issued nothing is in flight, so IDLE is set, and software may reset the block alone while the re-read's AR is out.
      - medium
      - IDLE also requires the descriptor reader to be idle with no re-read owed.
-     - ``review_dr26_stop_reread_idle`` (``test-top``): STATUS read back to back, the address channel slowed after the failure to widen the window, IDLE clear until job 8's record response, no read issued after IDLE was seen set.
+     - ``review_dr26_stop_reread_idle`` (``test-top``): STATUS read back to back, the address channel slowed after the failure to widen the window, IDLE clear until job 8's record response, no read issued after IDLE was seen set. ``test_stop_reread_idle`` (``test-queue``) samples IDLE in every cycle of the same case at the queue's ports.
    * - DR-27
      - Ring of 4, DEC_CONS = 4, DEC_PROD = 8, one read of indices 4 to 7. Index 6's first beat fails while index 5's beats are still buffered in the DMA, so only index 4 is accepted. If DEC_CONS counted arrival at the port, software would reuse slot 1 for index 9 and the re-read of 5 would run descriptor 9 twice and descriptor 5 never.
      - high

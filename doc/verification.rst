@@ -1586,11 +1586,14 @@ the copies.
 
 The top-level tests of the review findings DR-23 to DR-29 were each run
 against a planted fault that breaks the finding's fix (rows ``m067`` to
-``m073``), and every row is killed by its named review case. Row ``m070``
-sets IDLE for one cycle while the re-read is owed. It survived the first form
-of ``review_dr26_stop_reread_idle``, whose back-to-back STATUS reads sample
-one cycle in several, and is killed since the case runs at eight phases of
-those reads.
+``m073``). Row ``m070`` sets IDLE for one cycle while the re-read is owed.
+It first survived ``review_dr26_stop_reread_idle``, whose back-to-back STATUS
+reads sample one cycle in several, and was killed once the case ran at eight
+phases of those reads. Since the DMA presents a failed read at once and stays
+busy while it discards the beats that it held, the one cycle falls where
+those reads miss it again, so the row now names the queue testbench, whose
+``test_stop_reread_idle`` samples IDLE in every cycle. Every other row of the
+review findings is killed by its review case.
 
 Not covered here
 ----------------
