@@ -23,12 +23,14 @@ package pcp_pkg;
   localparam int unsigned N_MAX = 1 << N_MAX_LOG2;
   localparam int unsigned N_MIN_LOG2 = 5;
   localparam int unsigned LIST_N_MAX_LOG2 = 12;
-  localparam int unsigned L_MAX = 8;
+  localparam int unsigned L_MAX = 32;
+  localparam int unsigned L_MAX_LOG2 = $clog2(L_MAX);
+  localparam int unsigned LIST_W = L_MAX_LOG2 + 1;
   localparam int unsigned CRC_MAX = 24;
 
   // identity
   localparam logic [31:0] ID_VALUE = 32'h5043_5031;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
 
   // fixed point
   localparam int unsigned CH_W = 6;
@@ -230,7 +232,7 @@ package pcp_pkg;
     logic [23:0] crc_poly;
     logic [23:0] crc_init;
     desc_flags_t flags;
-    logic [3:0]  list_size;
+    logic [LIST_W-1:0] list_size;
     logic [15:0] profile_id;
     addr_t       mask_addr;
     addr_t       in_addr;
@@ -267,7 +269,7 @@ package pcp_pkg;
 
   // token passed between decode stages
   typedef struct packed {
-    logic [3:0]  paths;
+    logic [LIST_W-1:0] paths;
     job_t        job;
     status_e     status;
     prof_ref_t   prof;
@@ -275,7 +277,7 @@ package pcp_pkg;
     logic        buf_id;
     logic        crc_ok;
     logic        comb_undefined;
-    logic [3:0]  list_used;
+    logic [LIST_W-1:0] list_used;
     attempts_t   attempts;
     chase_result_t chase;
     logic [31:0] decode_cycles;

@@ -103,7 +103,7 @@ package pcp_core_pkg;
   } flip_t;
 
   // list decoding
-  localparam int unsigned LIST_LOG2_W = 2;
+  localparam int unsigned LIST_LOG2_W = $clog2(L_MAX_LOG2 + 1);
   localparam int unsigned PM_W = 16;
   localparam int unsigned PEN_W = ALPHA_W - 1 + LIST_N_MAX_LOG2;
   localparam int unsigned LMAG_W = ALPHA_W - 1;
@@ -119,6 +119,15 @@ package pcp_core_pkg;
   typedef logic [PM_W-1:0] pm_t;
   typedef logic [PEN_W-1:0] pen_t;
   typedef logic [ACTIVE_W-1:0] active_t;
+
+  function automatic logic [2:0] cand_cycles(input logic [LIST_LOG2_W-1:0] list_log2);
+    return (list_log2 > LIST_LOG2_W'(LIST_SHORT_LOG2)) ? 3'(CAND_CYCLES_LONG) :
+                                                          3'(CAND_CYCLES_SHORT);
+  endfunction
+
+  function automatic logic [2:0] copy_cycles(input logic [LIST_LOG2_W-1:0] list_log2);
+    return (list_log2 > LIST_LOG2_W'(LIST_SHORT_LOG2)) ? 3'(COPY_CYCLES_LONG) : 3'd0;
+  endfunction
 
   // one of the least reliable positions of a node, index within the node
   typedef struct packed {
@@ -146,9 +155,11 @@ package pcp_core_pkg;
 
   typedef ptr_row_t [L_MAX-1:0] ptr_tab_t;
 
-  // decision record of a path for the last leaf: REP or leaf IF bit, flipped positions
+  // decision record of a path for the last leaf: REP or leaf IF bit, a mask over the ranked
+  // positions of the slot that ran the leaf's node step, and that slot
   typedef struct packed {
     logic               value;
+    path_t              src;
     logic [LRB_MAX-1:0] flips;
   } dec_rec_t;
 
