@@ -210,9 +210,32 @@ Every penalty and metric term above is non-negative, so a metric never
 decreases. In a rate-1 or SPC step, a path's candidate b = 0 has the path's
 metric before the step.
 
+Candidate steps and path copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A leaf that has candidate steps is a forking leaf, whether or not the number
+of active paths grows. Within its list phase a step changes only four things
+of each survivor: its origin, which is composed across the steps so that it
+always names a path as it was before the first step, its metric, its
+decision record and the slot whose ranked positions the record refers to.
+The record is a mask with bit t set when the path's β was inverted at q_t
+(for SPC, bit 0 holds the inversion at q_0), plus the REP or leaf IF bit, so
+it never holds positions. The positions stay in the ranked-position table
+of the slot that ran the leaf's node step, which the record names.
+
+After the last step, each survivor's whole pointer row is copied from its
+composed origin: the alpha, left-child beta and right-leaf beta pointers of
+every stage, the leaf's own storage and its sibling's beta included. No step
+of the next node is issued, and nothing is read through a pointer, until the
+copy has ended. At L of 8 and below the copy takes place in the write cycle
+of the last step. At L = 16 and 32 it takes 4 further cycles, a quarter of
+the pointer columns a cycle.
+
 Selection
 ~~~~~~~~~
 
+A list decode ends only after the last metric update has landed, that of a
+trailing rate-0 leaf included, and after the last list phase and its copy.
 When the last leaf has been decoded, the A surviving paths are ranked by the
 key (metric, path index). Without a CRC the result is the path of rank 0 and
 CRC_OK is clear. With a CRC, the paths are checked in rank order, and the
@@ -220,10 +243,39 @@ first whose payload passes the CRC gives the result, with CRC_OK set. When no
 path passes, the result is the path of rank 0 with CRC_OK clear. The record
 reports ``LIST_USED`` of L and ``ATTEMPTS`` of 1.
 
+Path memory
+~~~~~~~~~~~
+
+Each path owns one slot of every per-path structure, and its pointer row
+names, for every stage, the slot whose alpha, left-child beta and right-leaf
+beta it reads. A slot is never freed explicitly. A slot that no row names is
+free, and the next step of a path writes into the path's own slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - structure
+     - placement at list size L (log2 L = l)
+   * - alpha, nodes of 128 and above
+     - the two alpha half banks. Path p's slot starts at word p·W(n), where W(n) = 2^(n − log2 LANES − 1) − 64/LANES is the number of words of one path at code length 2^n, so 16 paths at N = 2,048 and 32 paths at N = 1,024 fit.
+   * - alpha, nodes of 64 and below
+     - registers, 126 LLRs per slot, 32 slots, read by slot through a register
+   * - beta, stages above 6
+     - stage s of path p in physical bank s + l at offset p·2^s, so the largest stage at L = 32 lands in bank 14
+   * - beta, stages 0 to 6
+     - registers, 127 bits per slot and kind (left child, right leaf), 32 slots
+   * - ranked positions
+     - registers, 32 entries of position and magnitude per slot, 32 slots, written by each rate-1 and SPC node result
+   * - pointer rows, metrics and records
+     - registers, 32 rows in the list manager
+   * - codeword view for selection
+     - the order, the left-child beta pointers of every stage and the right-leaf pointer of each path, latched when the decode ends, for up to 32 paths
+
 Adaptive decoding
 ~~~~~~~~~~~~~~~~~
 
-An adaptive job has ``ADAPTIVE`` set, Lmax = ``LIST_SIZE`` of 2, 4 or 8, and a
+An adaptive job has ``ADAPTIVE`` set, Lmax = ``LIST_SIZE`` of 2 to 32, and a
 CRC. Its first attempt decodes at L = 1 and is selected as at L = 1. When the
 CRC passes, the job completes with ``LIST_USED`` of 1 and ``ATTEMPTS`` of 1.
 When it fails, a second attempt decodes the same channel LLRs at L = Lmax and
@@ -311,7 +363,25 @@ W(N_v) = ceil(N_v / (2·LANES)), the charges are:
 At L > 1 every step is issued once for each of the A active paths, paths back
 to back, and a leaf that forks has a list phase after the node step of its
 last path. With RES_LAT = 12, the cycles from a path's last node beat to its
-node result, and CAND = 4, the cycles of one candidate step, the charges are:
+node result, CAND, the cycles of one candidate step, and COPY, the cycles
+of the pointer row copy, the charges are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - CAND
+     - COPY
+   * - 2, 4 and 8
+     - 4
+     - 0
+   * - 16 and 32
+     - 6
+     - 4
+
+The sorter of a candidate step compares every pair of the 2A candidates,
+which at L = 32 is 64 candidates, and needs two more pipeline cycles there.
+The charges of each step are:
 
 .. list-table::
    :header-rows: 1
@@ -323,19 +393,21 @@ node result, and CAND = 4, the cycles of one candidate step, the charges are:
    * - rate-0
      - A·W(N_v)
    * - REP
-     - A·W(N_v) + RES_LAT + CAND
+     - A·W(N_v) + RES_LAT + CAND + COPY
    * - rate-1
-     - A·W(N_v) + RES_LAT + min(L − 1, N_v)·CAND
+     - A·W(N_v) + RES_LAT + min(L − 1, N_v)·CAND + COPY
    * - SPC
-     - A·W(N_v) + RES_LAT + (min(L, N_v) − 1)·CAND
+     - A·W(N_v) + RES_LAT + (min(L, N_v) − 1)·CAND + COPY
    * - leaf IF
-     - A + RES_LAT + CAND
+     - A + RES_LAT + CAND + COPY
 
 A is the number of active paths when the step starts. A REP-SPC record is
 charged as the f step, the REP leaf of length 4, the g step and the SPC leaf
 of length 4 that it is decoded as. The metric update of a rate-0 leaf lands
-within RES_LAT + 1 cycles and is not waited for, because only a later list
-phase reads the metrics.
+within RES_LAT + 1 cycles. Inside the tree it is not waited for, because
+only a later list phase reads the metrics. After the last leaf the decoder
+waits for it before selection starts, and these drain cycles are not decode
+cycles.
 
 For example, at L = 4 with 64 lanes the tree of N = 64 whose root has a rate-0
 left child and a rate-1 right child is charged 1 for the f step, 1 for the

@@ -232,13 +232,13 @@ read as zero, and W1C bits are cleared by writing one.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0001_0001
+     - 0001_0002
      - major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CAP``
      - RO
      - build
-     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (3, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17, Chase post-processing accepted in bit 18 (set in every build)
+     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (5, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17, Chase post-processing accepted in bit 18 (set in every build)
    * - 0x010
      - ``CTRL``
      - RW
@@ -469,7 +469,7 @@ bytes by their ring.
    * - 0x05
      - 1
      - ``LIST_SIZE``
-     - decode only: L, or Lmax in adaptive mode (1, 2, 4 or 8)
+     - decode only: L, or Lmax in adaptive mode (1, 2, 4, 8, 16 or 32)
    * - 0x06
      - 2
      - ``FLAGS``
@@ -570,8 +570,23 @@ Every CRC check of a wrong path passes by chance with a probability of about
 correctly is returned with CRC_OK set and a wrong payload with a probability
 of about 1 − (1 − 2^−C)^M, where M is the number of paths checked: L·(P + 1)
 for a job at list size L, and 1 + Lmax·(P + 1) for an adaptive job. With
-C = 11, L = 8 and P = 64 that is 22 % of such frames, against 0.4 % without
-Chase, so firmware chooses C, L and P together.
+C = 11 the rate is shown below, so firmware chooses C, L and P together.
+
+.. list-table:: False passes among frames that no attempt decodes, C = 11
+   :header-rows: 1
+
+   * - L
+     - without Chase
+     - with P = 64
+   * - 8
+     - 0.4 %
+     - 22 %
+   * - 16
+     - 0.8 %
+     - 40 %
+   * - 32
+     - 1.6 %
+     - 64 %
 
 Validation
 ~~~~~~~~~~
@@ -594,7 +609,7 @@ does no other memory access. When several checks fail, INVALID is reported.
      - INVALID
    * - C above 24, or C not below K
      - INVALID
-   * - decode: ``LIST_SIZE`` not 1, 2, 4 or 8
+   * - decode: ``LIST_SIZE`` not 1, 2, 4, 8, 16 or 32
      - INVALID
    * - decode: ``LIST_SIZE`` above 1 with N above 4,096
      - INVALID
@@ -610,6 +625,11 @@ does no other memory access. When several checks fail, INVALID is reported.
      - UNSUPPORTED
    * - decode: ``COMBINE`` in a build without soft combining
      - UNSUPPORTED
+
+With the default N_MAX of 32,768 the two list checks allow L = 2, 4 and 8 up
+to N = 4,096, L = 16 up to N = 2,048 and L = 32 up to N = 1,024. With an
+N_MAX of 4,096 they allow L = 32 up to N = 128. The same checks apply to
+Lmax in adaptive mode.
 
 After the descriptor checks, the decoder compares K with the number of clear
 bits in the frozen mask. A job whose K differs completes INVALID without
@@ -1005,6 +1025,10 @@ Requests that meet
      - each buffer keeps its own ranked positions, and the patterns act only on the reads of the Chase job's own buffer
    * - a combining job's write-back and a pattern attempt on the same buffer
      - the write-back writes the stored sums, never pattern values, because the patterns never change the buffer
+   * - an abort write and a list phase of the named job, at any cycle of its candidate steps or of its pointer row copy
+     - the job ends ABORTED once the phase has stopped and its bursts have drained; the next job starts from one active path with fresh pointer rows and decodes exactly
+   * - the last metric update of a list decode (a trailing rate-0 leaf) and the start of its selection
+     - selection waits for the update, so the paths are ranked on their final metrics
 
 Software that reuses a profile ID for a different mask must write
 PROFILE_FLUSH after every job that used the old mask has passed its profile
