@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstring>
 #include <fstream>
+#include <numeric>
 #include <sstream>
 #include <stdexcept>
 #include <string>
@@ -1190,6 +1191,689 @@ void test_record_rules() {
         "a count of 0 or 1 signals every record");
 }
 
+// a list decoder written from the leaf rules alone, each path a whole copy of its history
+class PlainList {
+ public:
+  PlainList(const std::vector<int8_t>& channel, const std::vector<uint8_t>& records, int n, int list_size)
+      : records_(records), n_(n), list_size_(list_size) {
+    Path first;
+    first.alpha.resize(n + 1);
+    first.left.resize(n + 1);
+    first.beta.resize(n + 1);
+    first.alpha[n].assign(channel.begin(), channel.end());
+    paths_.push_back(first);
+  }
+
+  ListResult run() {
+    node(n_, -1);
+    if (next_ != records_.size()) throw std::runtime_error("plain list: records left over");
+    std::vector<int> order(paths_.size());
+    for (size_t p = 0; p < order.size(); ++p) order[p] = int(p);
+    std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return paths_[a].metric < paths_[b].metric; });
+    ListResult result;
+    result.paths = int(paths_.size());
+    for (int p : order) {
+      result.codewords.push_back(paths_[p].beta[n_]);
+      result.metrics.push_back(paths_[p].metric);
+    }
+    return result;
+  }
+
+ private:
+  struct Path {
+    uint32_t metric = 0;
+    std::vector<std::vector<int>> alpha;
+    std::vector<std::vector<uint8_t>> left;
+    std::vector<std::vector<uint8_t>> beta;
+    std::vector<int> ranked;
+  };
+
+  static int sign_min(int a, int b) {
+    const int magnitude = std::min(std::abs(a), std::abs(b));
+    return (a < 0) == (b < 0) ? magnitude : -magnitude;
+  }
+
+  static int clamp127(int value) { return value > 127 ? 127 : value < -127 ? -127 : value; }
+
+  static uint32_t add(uint32_t metric, uint64_t penalty) {
+    return uint32_t(std::min<uint64_t>(65535, metric + penalty));
+  }
+
+  static uint64_t penalty(const std::vector<int>& alpha, const std::vector<uint8_t>& beta) {
+    uint64_t sum = 0;
+    for (size_t i = 0; i < alpha.size(); ++i) {
+      if (beta[i] != (alpha[i] < 0 ? 1 : 0)) sum += std::abs(alpha[i]);
+    }
+    return sum;
+  }
+
+  // candidate 2p + b, where b = 1 is the path changed by the leaf rule
+  void fork(const std::vector<Path>& changed) {
+    std::vector<std::pair<uint32_t, int>> keys;
+    for (size_t p = 0; p < paths_.size(); ++p) {
+      keys.push_back({paths_[p].metric, int(2 * p)});
+      keys.push_back({changed[p].metric, int(2 * p + 1)});
+    }
+    std::sort(keys.begin(), keys.end());
+    keys.resize(std::min<size_t>(list_size_, keys.size()));
+    std::vector<Path> next;
+    for (const auto& key : keys) next.push_back((key.second & 1) ? changed[key.second / 2] : paths_[key.second / 2]);
+    paths_.swap(next);
+  }
+
+  void node(int stage, int forced) {
+    if (forced < 0 && next_ >= records_.size()) throw std::runtime_error("plain list: records end early");
+    const int kind = forced >= 0 ? forced : records_[next_++];
+    const size_t length = size_t(1) << stage;
+    const size_t half = length / 2;
+    if (kind == REC_INTERNAL || kind == REC_REPSPC) {
+      for (Path& path : paths_) {
+        path.alpha[stage - 1].resize(half);
+        for (size_t i = 0; i < half; ++i) path.alpha[stage - 1][i] = sign_min(path.alpha[stage][i], path.alpha[stage][i + half]);
+      }
+      node(stage - 1, kind == REC_REPSPC ? REC_REP : -1);
+      for (Path& path : paths_) {
+        path.left[stage - 1] = path.beta[stage - 1];
+        for (size_t i = 0; i < half; ++i) {
+          const int a = path.alpha[stage][i];
+          const int b = path.alpha[stage][i + half];
+          path.alpha[stage - 1][i] = clamp127(path.left[stage - 1][i] ? b - a : b + a);
+        }
+      }
+      node(stage - 1, kind == REC_REPSPC ? REC_SPC : -1);
+      for (Path& path : paths_) {
+        std::vector<uint8_t>& beta = path.beta[stage];
+        beta.resize(length);
+        for (size_t i = 0; i < half; ++i) {
+          beta[i] = path.left[stage - 1][i] ^ path.beta[stage - 1][i];
+          beta[i + half] = path.beta[stage - 1][i];
+        }
+      }
+      return;
+    }
+    if (kind == REC_RATE0) {
+      for (Path& path : paths_) {
+        path.beta[stage].assign(length, 0);
+        path.metric = add(path.metric, penalty(path.alpha[stage], path.beta[stage]));
+      }
+      return;
+    }
+    if (kind == REC_REP || kind == REC_LEAF_IF) {
+      std::vector<Path> changed = paths_;
+      for (size_t p = 0; p < paths_.size(); ++p) {
+        if (kind == REC_REP) {
+          paths_[p].beta[stage].assign(length, 0);
+          changed[p].beta[stage].assign(length, 1);
+        } else {
+          paths_[p].beta[stage] = {0, 0};
+          changed[p].beta[stage] = {1, 0};
+        }
+        paths_[p].metric = add(paths_[p].metric, penalty(paths_[p].alpha[stage], paths_[p].beta[stage]));
+        changed[p].metric = add(changed[p].metric, penalty(changed[p].alpha[stage], changed[p].beta[stage]));
+      }
+      fork(changed);
+      return;
+    }
+    if (kind != REC_RATE1 && kind != REC_SPC) throw std::runtime_error("plain list: unknown record");
+
+    // rate-1 and SPC: positions by (magnitude, index) on the path's own alpha
+    const size_t taking = kind == REC_RATE1 ? std::min<size_t>(list_size_ - 1, length)
+                                            : std::min<size_t>(list_size_, length);
+    for (Path& path : paths_) {
+      const std::vector<int>& alpha = path.alpha[stage];
+      path.beta[stage].resize(length);
+      for (size_t i = 0; i < length; ++i) path.beta[stage][i] = alpha[i] < 0 ? 1 : 0;
+      std::vector<std::pair<int, int>> keys;
+      for (size_t i = 0; i < length; ++i) keys.push_back({std::abs(alpha[i]), int(i)});
+      std::sort(keys.begin(), keys.end());
+      path.ranked.clear();
+      for (size_t t = 0; t < taking; ++t) path.ranked.push_back(keys[t].second);
+      if (kind == REC_SPC) {
+        int parity = 0;
+        for (uint8_t bit : path.beta[stage]) parity ^= bit;
+        if (parity) {
+          path.beta[stage][path.ranked[0]] ^= 1;
+          path.metric = add(path.metric, std::abs(alpha[path.ranked[0]]));
+        }
+      }
+    }
+    for (size_t t = kind == REC_SPC ? 1 : 0; t < taking; ++t) {
+      std::vector<Path> changed = paths_;
+      for (Path& path : changed) {
+        const std::vector<int>& alpha = path.alpha[stage];
+        const int q = path.ranked[t];
+        uint64_t added = std::abs(alpha[q]);
+        path.beta[stage][q] ^= 1;
+        if (kind == REC_SPC) {
+          const int q0 = path.ranked[0];
+          const bool inverted = path.beta[stage][q0] != (alpha[q0] < 0 ? 1 : 0);
+          added = inverted ? added - std::abs(alpha[q0]) : added + std::abs(alpha[q0]);
+          path.beta[stage][q0] ^= 1;
+        }
+        path.metric = add(path.metric, added);
+      }
+      fork(changed);
+    }
+  }
+
+  const std::vector<uint8_t>& records_;
+  size_t next_ = 0;
+  int n_;
+  int list_size_;
+  std::vector<Path> paths_;
+};
+
+std::vector<uint8_t> with_flips(std::vector<uint8_t> bits, const std::vector<int>& positions) {
+  for (int position : positions) bits.at(position) ^= 1;
+  return bits;
+}
+
+std::vector<uint8_t> hard_bits(const std::vector<int8_t>& channel) {
+  std::vector<uint8_t> bits;
+  for (int8_t value : channel) bits.push_back(value < 0 ? 1 : 0);
+  return bits;
+}
+
+void test_list32_cycles() {
+  check(cand_cycles(2) == 4 && cand_cycles(8) == 4 && cand_cycles(16) == 6 && cand_cycles(32) == 6,
+        "candidate step of 4 cycles up to L = 8 and 6 at 16 and 32");
+  check(copy_cycles(2) == 0 && copy_cycles(8) == 0 && copy_cycles(16) == 4 && copy_cycles(32) == 4,
+        "row copy of 4 cycles at L = 16 and 32 only");
+  check(list_steps(REC_RATE1, 32, 32) == 31 && list_steps(REC_RATE1, 1024, 32) == 31 &&
+            list_steps(REC_RATE1, 8, 32) == 8 && list_steps(REC_RATE1, 32, 16) == 15 &&
+            list_steps(REC_SPC, 32, 32) == 31 && list_steps(REC_SPC, 1024, 32) == 31 &&
+            list_steps(REC_SPC, 16, 32) == 15 && list_steps(REC_SPC, 8, 16) == 7 && list_steps(REC_REP, 1024, 32) == 1 &&
+            list_steps(REC_LEAF_IF, 2, 16) == 1 && list_steps(REC_RATE0, 64, 32) == 0,
+        "candidate steps per leaf at L = 16 and 32");
+  check(list_phase_cycles(REC_RATE1, 32, 32) == 12 + 31 * 6 + 4 && list_phase_cycles(REC_SPC, 1024, 32) == 202 &&
+            list_phase_cycles(REC_REP, 64, 16) == 12 + 6 + 4 && list_phase_cycles(REC_RATE1, 64, 8) == 12 + 7 * 4 &&
+            list_phase_cycles(REC_RATE0, 64, 32) == 0,
+        "list phase of RES_LAT, the steps and the copy");
+
+  check(bound_list({2}, 5, 64, 32) == 1 + 12 + 31 * 6 + 4, "list bound N=32 rate-1 root at L = 32 (203)");
+  check(bound_list({4}, 5, 64, 32) == 1 + 12 + 31 * 6 + 4, "list bound N=32 SPC root at L = 32 (203)");
+  check(bound_list({4}, 10, 64, 32) == 8 + 12 + 31 * 6 + 4, "list bound N=1024 SPC root at L = 32 (210)");
+  check(bound_list({2}, 11, 64, 16) == 16 + 12 + 15 * 6 + 4, "list bound N=2048 rate-1 root at L = 16 (122)");
+  check(bound_list({3}, 5, 64, 16) == 1 + 12 + 6 + 4, "list bound N=32 REP root at L = 16 (23)");
+  check(bound_list({6}, 1, 64, 32) == 1 + 12 + 6 + 4, "list bound leaf IF root at L = 32 (23)");
+  check(bound_list({1}, 10, 64, 32) == 8, "list bound rate-0 root at L = 32");
+  check(bound_list({2}, 7, 16, 32) == 4 + 12 + 31 * 6 + 4, "list bound N=128 rate-1 root at L = 32, 16 lanes");
+
+  // the every-leaf tree: REP-SPC forks to 16 paths, the IF leaf to 32, the rate-1 and SPC of 8 run 8 and 7 steps
+  const std::vector<uint8_t> tree32 = compile_profile(mask_from(every_leaf_32));
+  check(bound_list(tree32, 5, 64, 32) == 550, "list bound every-leaf 32, L = 32, 64 lanes");
+  check(bound_list(tree32, 5, 64, 16) == 438, "list bound every-leaf 32, L = 16, 64 lanes");
+  check(decode_list(std::vector<int8_t>(32, 5), tree32, 5, 32).paths == 32, "every-leaf 32 ends with 32 paths");
+  check(decode_list(std::vector<int8_t>(32, 5), tree32, 5, 16).paths == 16, "every-leaf 32 ends with 16 paths");
+}
+
+// q_t = t: four zero-magnitude positions, position 4 of magnitude 1, then magnitude 31
+void test_list32_rate1_root() {
+  const std::vector<uint8_t> records = {REC_RATE1};
+  std::vector<int8_t> channel(32);
+  for (int i = 5; i < 32; ++i) channel[i] = int8_t(i % 3 == 0 ? -31 : 31);
+  channel[4] = -1;
+  const std::vector<uint8_t> hard = hard_bits(channel);
+
+  // the four free steps give 16 paths of metric 0, path i inverting q_(3-j) for bit j of i; at L = 32 step 4
+  // keeps both candidates of every path, b = 0 ranked first, and the 26 steps after it keep b = 0 alone
+  std::vector<std::vector<uint8_t>> expected32;
+  std::vector<uint32_t> metrics32;
+  std::vector<std::vector<uint8_t>> expected16;
+  for (int flip4 = 0; flip4 < 2; ++flip4) {
+    for (int i = 0; i < 16; ++i) {
+      std::vector<int> positions;
+      for (int j = 0; j < 4; ++j) {
+        if ((i >> j) & 1) positions.push_back(3 - j);
+      }
+      if (flip4) positions.push_back(4);
+      expected32.push_back(with_flips(hard, positions));
+      metrics32.push_back(uint32_t(flip4));
+      if (!flip4) expected16.push_back(with_flips(hard, positions));
+    }
+  }
+  const ListResult l32 = decode_list(channel, records, 5, 32);
+  check(l32.paths == 32 && l32.codewords == expected32 && l32.metrics == metrics32,
+        "rate-1 root N=32 at L = 32: 31 candidate steps");
+  const ListResult l16 = decode_list(channel, records, 5, 16);
+  check(l16.paths == 16 && l16.codewords == expected16 && l16.metrics == std::vector<uint32_t>(16, 0),
+        "rate-1 root N=32 at L = 16: 15 candidate steps");
+}
+
+// q_0 to q_4 of magnitude 0, q_5 of magnitude 1, the rest 31; every step inverts q_0 with q_t
+void test_list32_spc_root() {
+  std::vector<int8_t> channel(32);
+  for (int i = 6; i < 32; ++i) channel[i] = int8_t(i % 5 == 0 ? -31 : 31);
+  channel[5] = 1;
+  const std::vector<uint8_t> hard = hard_bits(channel);
+  int parity = 0;
+  for (uint8_t bit : hard) parity ^= bit;
+  check(parity == 1, "SPC case has odd parity, so q_0 is inverted before the steps");
+
+  // steps 1 to 4 cost nothing, step 5 costs 1 and keeps both candidates, steps 6 to 31 keep b = 0
+  std::vector<std::vector<uint8_t>> expected;
+  std::vector<uint32_t> metrics;
+  std::vector<std::vector<uint8_t>> expected16;
+  for (int flip5 = 0; flip5 < 2; ++flip5) {
+    for (int i = 0; i < 16; ++i) {
+      std::vector<int> positions;
+      int inversions_of_q0 = 1;
+      for (int j = 0; j < 4; ++j) {
+        if ((i >> j) & 1) {
+          positions.push_back(4 - j);
+          ++inversions_of_q0;
+        }
+      }
+      if (flip5) {
+        positions.push_back(5);
+        ++inversions_of_q0;
+      }
+      if (inversions_of_q0 & 1) positions.push_back(0);
+      expected.push_back(with_flips(hard, positions));
+      metrics.push_back(uint32_t(flip5));
+      if (!flip5) expected16.push_back(with_flips(hard, positions));
+    }
+  }
+  const ListResult root = decode_list(channel, {REC_SPC}, 5, 32);
+  check(root.paths == 32 && root.codewords == expected && root.metrics == metrics,
+        "SPC root N=32 at L = 32: 31 candidate steps over 32 positions");
+  const ListResult l16 = decode_list(channel, {REC_SPC}, 5, 16);
+  check(l16.paths == 16 && l16.codewords == expected16 && l16.metrics == std::vector<uint32_t>(16, 0),
+        "SPC root N=32 at L = 16: 15 candidate steps");
+  bool even = true;
+  for (const auto& codeword : root.codewords) {
+    int ones = 0;
+    for (uint8_t bit : codeword) ones += bit;
+    even = even && ones % 2 == 0;
+  }
+  check(even, "every SPC path at L = 32 has even parity");
+
+  // SPC of 64 at the root: positions 32 to 63 never take part
+  std::vector<int8_t> wide(channel);
+  for (int i = 32; i < 64; ++i) wide.push_back(int8_t(i % 2 ? 31 : -31));
+  const std::vector<uint8_t> wide_hard = hard_bits(wide);
+  int wide_parity = 0;
+  for (uint8_t bit : wide_hard) wide_parity ^= bit;
+  std::vector<std::vector<uint8_t>> wide_expected;
+  for (const auto& codeword : expected) {
+    std::vector<uint8_t> bits(codeword);
+    if (!wide_parity) bits[0] ^= 1;
+    bits.insert(bits.end(), wide_hard.begin() + 32, wide_hard.end());
+    wide_expected.push_back(bits);
+  }
+  const ListResult root64 = decode_list(wide, {REC_SPC}, 6, 32);
+  check(root64.codewords == wide_expected && root64.metrics == metrics, "SPC root N=64 at L = 32: q_0 to q_31 only");
+
+  // SPC of 32 as the right child: a zero left half gives alpha f = 0 on the rate-0 child and g = b on the SPC
+  std::vector<int8_t> right_child(32, 0);
+  right_child.insert(right_child.end(), channel.begin(), channel.end());
+  std::vector<std::vector<uint8_t>> child_expected;
+  for (const auto& codeword : expected) {
+    std::vector<uint8_t> bits(codeword);
+    bits.insert(bits.end(), codeword.begin(), codeword.end());
+    child_expected.push_back(bits);
+  }
+  const std::vector<uint8_t> child_records = compile_profile(mask_from(
+      "FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF FIIIIIIIIIIIIIIIIIIIIIIIIIIIIIII"));
+  check(child_records == std::vector<uint8_t>({0, 1, 4}), "records rate-0 then SPC of 32");
+  const ListResult child = decode_list(right_child, child_records, 6, 32);
+  check(child.codewords == child_expected && child.metrics == metrics, "SPC of 32 as a right child at L = 32");
+}
+
+// DR-37: the IF leaf at [0, 1] ranks u0 = 1 first (0 against 3), the trailing rate-0 leaf adds 13 to it and 7 to
+// u0 = 0, so u0 = 0 is selected with 10 against 13
+void test_list32_trailing_rate0() {
+  std::vector<uint8_t> frozen(32, 1);
+  frozen[0] = 0;
+  const std::vector<uint8_t> records = compile_profile(frozen);
+  check(records == std::vector<uint8_t>({0, 0, 0, 0, 6, 1, 1, 1, 1}), "records N=32 K=1 with u0 free");
+  std::vector<int8_t> channel(32, 31);
+  channel[0] = 3;
+  channel[16] = -10;
+  std::vector<uint8_t> first(32, 0);
+  first[0] = 1;
+  check(decode_l1(channel, records, 5) == first, "DR-37 frame at L = 1 decides u0 = 1");
+  for (int list_size : {2, 8, 16, 32}) {
+    const ListResult result = decode_list(channel, records, 5, list_size);
+    check(result.paths == 2 && result.codewords == std::vector<std::vector<uint8_t>>({std::vector<uint8_t>(32, 0), first}) &&
+              result.metrics == std::vector<uint32_t>({10, 13}),
+          "DR-37 trailing rate-0 reverses the order at L = " + std::to_string(list_size));
+
+    Descriptor desc;
+    desc.n_log2 = 5;
+    desc.k = 1;
+    desc.e = 32;
+    desc.list_size = uint8_t(list_size);
+    const DecodeJob job =
+        decode_job(desc, 0, pack_bits(frozen), std::vector<uint8_t>(channel.begin(), channel.end()), {}, Build());
+    check(job.record.status == ST_OK && job.output == std::vector<uint8_t>({0}) && job.record.flags == 0 &&
+              job.record.list_used == list_size && job.record.attempts == 1,
+          "DR-37 job returns u0 = 0 at L = " + std::to_string(list_size));
+  }
+
+  // mirrored: the leaf ranks u0 = 0 first (0 against 3), the trailing leaf adds 13 to it and nothing to u0 = 1
+  channel[0] = -10;
+  channel[16] = -3;
+  check(decode_l1(channel, records, 5) == std::vector<uint8_t>(32, 0), "mirrored DR-37 frame at L = 1 decides u0 = 0");
+  for (int list_size : {2, 32}) {
+    const ListResult result = decode_list(channel, records, 5, list_size);
+    check(result.codewords == std::vector<std::vector<uint8_t>>({first, std::vector<uint8_t>(32, 0)}) &&
+              result.metrics == std::vector<uint32_t>({3, 13}),
+          "mirrored DR-37 returns u0 = 1 at L = " + std::to_string(list_size));
+  }
+}
+
+// every LLR saturated: the rate-0 half costs 992 on every path and leaves zero alpha on the rate-1 half, so
+// survivor i of each of the 31 steps is candidate i and path i inverts q_(30-j) for bit j of i
+void test_list32_ties() {
+  const std::vector<uint8_t> records = compile_profile(mask_from(
+      "FFFFFFFFFFFFFFFFFFFFFFFFFFFFFFFF IIIIIIIIIIIIIIIIIIIIIIIIIIIIIIII"));
+  std::vector<int8_t> channel(64, 31);
+  for (int i = 0; i < 32; ++i) channel[i] = -31;
+  for (int list_size : {16, 32}) {
+    const int steps = list_size - 1;
+    const int bits = list_size == 32 ? 5 : 4;
+    std::vector<std::vector<uint8_t>> expected;
+    for (int i = 0; i < list_size; ++i) {
+      std::vector<uint8_t> half(32, 0);
+      for (int j = 0; j < bits; ++j) half[steps - 1 - j] = (i >> j) & 1;
+      std::vector<uint8_t> codeword(half);
+      codeword.insert(codeword.end(), half.begin(), half.end());
+      expected.push_back(codeword);
+    }
+    const ListResult result = decode_list(channel, records, 6, list_size);
+    check(result.codewords == expected && result.metrics == std::vector<uint32_t>(list_size, 992),
+          "saturated channel ties at L = " + std::to_string(list_size));
+  }
+
+  std::vector<int> identity(32);
+  std::iota(identity.begin(), identity.end(), 0);
+  check(list_survivors(std::vector<uint32_t>(16, 65535), std::vector<uint32_t>(16, 65535), 32) == identity,
+        "32 saturated candidates survive by index");
+  std::vector<int> odd;
+  for (int c = 1; c < 64; c += 2) odd.push_back(c);
+  check(list_survivors(std::vector<uint32_t>(32, 5), std::vector<uint32_t>(32, 4), 32) == odd,
+        "64 candidates at L = 32: the 32 lower b = 1 candidates survive");
+  std::vector<int> split;
+  for (int c = 1; c < 32; c += 2) split.push_back(c);
+  for (int c = 0; c < 32; c += 2) split.push_back(c);
+  check(list_survivors(std::vector<uint32_t>(16, 5), std::vector<uint32_t>(16, 4), 32) == split,
+        "32 candidates of 16 paths all survive at L = 32, by metric then index");
+
+  // metric (31 - p) / 2: pairs of equal metrics, the lower index first
+  std::vector<uint32_t> metrics;
+  for (int p = 0; p < 32; ++p) metrics.push_back(uint32_t((31 - p) / 2));
+  std::vector<int> order;
+  for (int metric = 0; metric < 16; ++metric) {
+    order.push_back(30 - 2 * metric);
+    order.push_back(31 - 2 * metric);
+  }
+  check(rank_paths(metrics) == order, "32 paths ranked by metric, then index");
+}
+
+void test_list32_reference() {
+  Rng rng(3232);
+  int frames = 0;
+  int differ = 0;
+  std::string error;
+  for (int trial = 0; trial < 240 && error.empty(); ++trial) {
+    const int n = 5 + rng.below(6);
+    const int length = 1 << n;
+    std::vector<uint8_t> frozen(length);
+    if (trial % 3 == 0) {
+      frozen = frozen_bhattacharyya(n, 1 + rng.below(length), 2.0);
+    } else {
+      const uint32_t density = 1 + rng.below(7);
+      for (auto& bit : frozen) bit = rng.below(8) < density;
+      if (mask_weight(frozen) == 0) frozen[length - 1] = 0;
+    }
+    std::vector<uint8_t> u(length, 0);
+    for (int position : info_positions(frozen)) u[position] = rng.next() & 1;
+    const std::vector<uint8_t> codeword = polar_transform(u);
+    const int noise = int(rng.below(40));
+    std::vector<int8_t> channel(length);
+    for (int i = 0; i < length; ++i) {
+      const int value = (codeword[i] ? -12 : 12) + int(rng.below(2 * noise + 1)) - noise;
+      channel[i] = int8_t(sat_channel(value));
+    }
+    const std::vector<uint8_t> records = compile_profile(frozen);
+    const int list_size = trial % 2 ? 32 : 2 << rng.below(4);
+    try {
+      const ListResult model = decode_list(channel, records, n, list_size);
+      const ListResult plain = PlainList(channel, records, n, list_size).run();
+      ++frames;
+      if (model.codewords != plain.codewords || model.metrics != plain.metrics || model.paths != plain.paths) {
+        if (differ == 0) std::printf("  trial %d: N=%d L=%d differs from the path-copying decoder\n", trial, length, list_size);
+        ++differ;
+      }
+    } catch (const std::exception& exception) {
+      error = exception.what();
+    }
+  }
+  if (!error.empty()) std::printf("  %s\n", error.c_str());
+  check(error.empty() && differ == 0,
+        "model equals the path-copying decoder at L = 2 to 32 on " + std::to_string(frames) + " frames");
+
+  // the hand-worked cases again through the second decoder
+  std::vector<uint8_t> frozen(32, 1);
+  frozen[0] = 0;
+  std::vector<int8_t> channel(32, 31);
+  channel[0] = 3;
+  channel[16] = -10;
+  const ListResult plain = PlainList(channel, compile_profile(frozen), 5, 32).run();
+  check(plain.metrics == std::vector<uint32_t>({10, 13}) && plain.codewords[0] == std::vector<uint8_t>(32, 0),
+        "path-copying decoder agrees on the DR-37 case");
+}
+
+void test_list32_noiseless() {
+  Rng rng(1632);
+  int frames = 0;
+  bool exact = true;
+  bool zero_metric = true;
+  for (int n = 5; n <= 11; ++n) {
+    const int length = 1 << n;
+    const int ks[] = {1, 2, length / 4, length / 2, 7 * length / 8, length - 1, length};
+    for (int k : ks) {
+      const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 2.0);
+      const std::vector<uint8_t> records = compile_profile(frozen);
+      const std::vector<uint8_t> codeword = encode_codeword(random_bits(k, rng), frozen);
+      for (int list_size : {16, 32}) {
+        if (list_size * length > 32768) continue;
+        for (int magnitude : {0, 31}) {
+          std::vector<int8_t> channel(length);
+          for (int i = 0; i < length; ++i) {
+            const int value = magnitude ? magnitude : int(1 + rng.below(31));
+            channel[i] = int8_t(codeword[i] ? -value : value);
+          }
+          const ListResult result = decode_list(channel, records, n, list_size);
+          ++frames;
+          exact = exact && result.codewords[0] == codeword;
+          zero_metric = zero_metric && result.metrics[0] == 0;
+        }
+      }
+    }
+  }
+  check(exact, "noiseless frames decode exactly at L = 16 and 32 (" + std::to_string(frames) + " frames)");
+  check(zero_metric, "noiseless frames at L = 16 and 32 end with metric 0 on rank 0");
+}
+
+void test_list32_validation() {
+  Build build;
+  Descriptor desc;
+  desc.n_log2 = 11;
+  desc.k = 1024;
+  desc.e = 2048;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  desc.list_size = 16;
+  check(validate(desc, true, build) == ST_OK, "L = 16 at N = 2048");
+  desc.n_log2 = 12;
+  desc.e = 4096;
+  check(validate(desc, true, build) == ST_INVALID, "L = 16 at N = 4096");
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.list_size = 32;
+  check(validate(desc, true, build) == ST_OK, "L = 32 at N = 1024");
+  desc.n_log2 = 11;
+  desc.e = 2048;
+  check(validate(desc, true, build) == ST_INVALID, "L = 32 at N = 2048");
+  desc.n_log2 = 10;
+  desc.e = 1024;
+  bool others = true;
+  for (int size : {0, 3, 5, 6, 12, 24, 31, 33, 48, 64, 128, 255}) {
+    desc.list_size = uint8_t(size);
+    others = others && validate(desc, true, build) == ST_INVALID;
+  }
+  check(others, "list sizes other than 1, 2, 4, 8, 16 and 32 are INVALID");
+
+  desc.list_size = 32;
+  desc.flags = FLAG_ADAPTIVE;
+  check(validate(desc, true, build) == ST_OK, "adaptive Lmax 32 with a CRC");
+  desc.list_size = 16;
+  check(validate(desc, true, build) == ST_OK, "adaptive Lmax 16 with a CRC");
+  desc.list_size = 32;
+  desc.crc_len = 0;
+  check(validate(desc, true, build) == ST_INVALID, "adaptive Lmax 32 without a CRC");
+  desc.crc_len = 11;
+  desc.flags = chase_flags(3, 8);
+  check(validate(desc, true, build) == ST_OK, "Chase at L = 32");
+
+  Build nolist;
+  nolist.list_en = false;
+  desc.flags = 0;
+  for (int size : {16, 32}) {
+    desc.list_size = uint8_t(size);
+    check(validate(desc, true, nolist) == ST_UNSUPPORTED, "L = " + std::to_string(size) + " without list decoding");
+  }
+  desc.list_size = 64;
+  check(validate(desc, true, nolist) == ST_INVALID, "L = 64 without list decoding is INVALID");
+
+  Build layout;
+  layout.lanes = 16;
+  layout.n_max_log2 = 12;
+  desc.list_size = 32;
+  desc.n_log2 = 7;
+  desc.k = 64;
+  desc.e = 128;
+  check(validate(desc, true, layout) == ST_OK, "layout build: L = 32 at N = 128");
+  desc.n_log2 = 8;
+  desc.e = 256;
+  check(validate(desc, true, layout) == ST_INVALID, "layout build: L = 32 at N = 256");
+  desc.list_size = 16;
+  check(validate(desc, true, layout) == ST_OK, "layout build: L = 16 at N = 256");
+  desc.n_log2 = 9;
+  desc.e = 512;
+  check(validate(desc, true, layout) == ST_INVALID, "layout build: L = 16 at N = 512");
+}
+
+void test_list32_jobs() {
+  Build build;
+  Descriptor desc;
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
+  const std::vector<uint8_t> records = compile_profile(frozen);
+  Rng rng(1717);
+  const std::vector<uint8_t> payload = random_bits(501, rng);
+  const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 11, 0x621, 0), frozen);
+  std::vector<uint8_t> bytes(1024);
+  for (int i = 0; i < 1024; ++i) bytes[i] = uint8_t(int8_t(codeword[i] ? -20 : 20));
+
+  bool fields = true;
+  for (int list_size : {16, 32}) {
+    desc.list_size = uint8_t(list_size);
+    const DecodeJob job = decode_job(desc, 5, pack_bits(frozen), bytes, {}, build);
+    fields = fields && job.record.status == ST_OK && job.record.list_used == list_size && job.record.attempts == 1 &&
+             job.record.flags == CPL_CRC_OK && job.output == pack_bits(payload) &&
+             job.bound == bound_list(records, 10, 64, list_size) && job.bound > bound_list(records, 10, 64, 8);
+  }
+  check(fields, "jobs at L = 16 and 32 report LIST_USED, ATTEMPTS = 1, CRC_OK and the list bound");
+
+  // adaptive Lmax 32: the retry decodes the same LLRs as a job at L = 32
+  Descriptor adaptive = desc;
+  adaptive.flags = FLAG_ADAPTIVE;
+  int retried = 0;
+  bool retry_ok = true;
+  for (uint64_t seed = 1; seed < 400 && retried < 3; ++seed) {
+    Rng noise(seed);
+    const std::vector<uint8_t> sent = random_bits(501, noise);
+    const std::vector<uint8_t> coded = encode_codeword(attach_crc(sent, 11, 0x621, 0), frozen);
+    const std::vector<int8_t> received = quantize(bpsk_awgn(coded, 1.5, 501.0 / 1024, noise), 8.0);
+    const std::vector<uint8_t> input(received.begin(), received.end());
+    for (int lmax : {16, 32}) {
+      adaptive.list_size = uint8_t(lmax);
+      const DecodeJob retry = decode_job(adaptive, 0, pack_bits(frozen), input, {}, build);
+      if (retry.record.attempts != 2) continue;
+      Descriptor fixed = desc;
+      fixed.list_size = uint8_t(lmax);
+      const DecodeJob list = decode_job(fixed, 0, pack_bits(frozen), input, {}, build);
+      retry_ok = retry_ok && retry.record.list_used == lmax && retry.record.flags == list.record.flags &&
+                 retry.output == list.output &&
+                 retry.bound == bound_l1(records, 10, 64) + bound_list(records, 10, 64, lmax);
+      if (lmax == 32) ++retried;
+    }
+  }
+  check(retried == 3 && retry_ok, "adaptive Lmax 16 and 32 retry at Lmax with ATTEMPTS = 2");
+
+  // Chase at L = 32: each pattern is charged the L = 32 bound
+  Descriptor chase = desc;
+  chase.list_size = 32;
+  chase.flags = chase_flags(3, 8);
+  chase.crc_init = 1;
+  const DecodeJob failing = decode_job(chase, 0, pack_bits(frozen), bytes, {}, build);
+  const uint64_t list32 = bound_list(records, 10, 64, 32);
+  check(failing.record.attempts == 9 && failing.record.chase == CPL_CHASE_RAN && failing.record.list_used == 32 &&
+            failing.attempt_bounds == std::vector<uint64_t>(9, list32) && failing.record.flags == 0,
+        "Chase at L = 32 whose patterns all fail runs 8 patterns at L = 32");
+}
+
+// a wrong path that passes a 2-bit CRC ahead of the sent codeword at L = 32
+void test_list32_crc_selection() {
+  const int n = 5;
+  const int k = 12;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 1.0);
+  const std::vector<uint8_t> records = compile_profile(frozen);
+  Descriptor desc;
+  desc.n_log2 = n;
+  desc.list_size = 32;
+  desc.k = k;
+  desc.e = 32;
+  desc.crc_len = 2;
+  desc.crc_poly = 0x3;
+  desc.flags = FLAG_OUT_CODEWORD;
+  uint64_t found = 0;
+  bool selected = false;
+  for (uint64_t seed = 1; seed < 5000 && !found; ++seed) {
+    Rng rng(seed);
+    const std::vector<uint8_t> payload = random_bits(k - 2, rng);
+    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 2, 0x3, 0), frozen);
+    const std::vector<int8_t> bytes = quantize(bpsk_awgn(codeword, 1.0, double(k - 2) / 32, rng), 8.0);
+    const ListResult list = decode_list(front_end(bytes, n, 32, false), records, n, 32);
+    int sent_rank = -1;
+    int first_pass = -1;
+    for (size_t r = 0; r < list.codewords.size(); ++r) {
+      std::vector<uint8_t> info;
+      for (int position : info_positions(frozen)) info.push_back(list.codewords[r][position]);
+      const std::vector<uint8_t> bits(info.begin(), info.begin() + (k - 2));
+      if (attach_crc(bits, 2, 0x3, 0) == info && first_pass < 0) first_pass = int(r);
+      if (list.codewords[r] == codeword && sent_rank < 0) sent_rank = int(r);
+    }
+    if (first_pass < 1 || sent_rank <= first_pass) continue;
+    found = seed;
+    const DecodeJob job =
+        decode_job(desc, 0, pack_bits(frozen), std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
+    selected = job.record.flags == CPL_CRC_OK && job.output == pack_bits(list.codewords[first_pass]) &&
+               job.output != pack_bits(codeword);
+  }
+  if (found) std::printf("  wrong path past rank 0 ahead of the sent codeword at L = 32, seed %llu\n",
+                         (unsigned long long)found);
+  check(found != 0 && selected, "at L = 32 the first passing rank is selected, a wrong path past rank 0");
+}
+
 // a model exception fails the group and lets the suite go on
 void guarded(void (*group)(), const char* name) {
   try {
@@ -1224,6 +1908,16 @@ int main(int argc, char** argv) {
   guarded(test_chase_patterns, "chase patterns");
   guarded(test_chase_fields, "chase fields");
   guarded(test_chase_jobs, "chase jobs");
+  guarded(test_list32_cycles, "list cycles at L = 16 and 32");
+  guarded(test_list32_rate1_root, "rate-1 root at L = 32");
+  guarded(test_list32_spc_root, "SPC root at L = 32");
+  guarded(test_list32_trailing_rate0, "trailing rate-0");
+  guarded(test_list32_ties, "ties at L = 32");
+  guarded(test_list32_noiseless, "noiseless at L = 16 and 32");
+  guarded(test_list32_reference, "path-copying decoder");
+  guarded(test_list32_validation, "validation at L = 16 and 32");
+  guarded(test_list32_jobs, "jobs at L = 16 and 32");
+  guarded(test_list32_crc_selection, "CRC selection at L = 32");
   test_gf2_cases(argc > 1 ? argv[1] : nullptr);
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -315,6 +315,27 @@ uint32_t metric_add(uint32_t metric, uint64_t penalty) {
   return sum > METRIC_MAX ? METRIC_MAX : uint32_t(sum);
 }
 
+bool list_size_ok(int list_size) {
+  return list_size >= 2 && list_size <= LIST_MAX && (list_size & (list_size - 1)) == 0;
+}
+
+int cand_cycles(int list_size) {
+  if (!list_size_ok(list_size)) throw std::invalid_argument("list size");
+  return list_size <= 8 ? CAND_CYCLES : 6;
+}
+
+int copy_cycles(int list_size) {
+  if (!list_size_ok(list_size)) throw std::invalid_argument("list size");
+  return list_size <= 8 ? 0 : 4;
+}
+
+// busy cycles of the list manager after the list command, without an abort
+int list_phase_cycles(int kind, int length, int list_size) {
+  const int steps = list_steps(kind, length, list_size);
+  if (steps == 0) return 0;
+  return RES_LAT + steps * cand_cycles(list_size) + copy_cycles(list_size);
+}
+
 int list_steps(int kind, int length, int list_size) {
   switch (kind) {
     case REC_REP:
@@ -809,7 +830,7 @@ class ListDecoder {
 }  // namespace
 
 ListResult decode_list(const std::vector<int8_t>& channel, const std::vector<uint8_t>& records, int n, int list_size) {
-  if (list_size != 2 && list_size != 4 && list_size != 8) throw std::invalid_argument("list size");
+  if (!list_size_ok(list_size)) throw std::invalid_argument("list size");
   if (channel.size() != (size_t(1) << n)) throw std::invalid_argument("channel length");
   return ListDecoder(channel, records, n, list_size).run();
 }
@@ -855,12 +876,12 @@ struct ListCharges {
       case REC_REP:
       case REC_RATE1:
       case REC_SPC: {
-        const uint64_t cycles = active * wide + RES_LAT + uint64_t(steps) * CAND_CYCLES;
+        const uint64_t cycles = active * wide + uint64_t(list_phase_cycles(kind, int(length), list_size));
         fork(steps);
         return cycles;
       }
       case REC_LEAF_IF: {
-        const uint64_t cycles = active + RES_LAT + CAND_CYCLES;
+        const uint64_t cycles = active + uint64_t(list_phase_cycles(kind, int(length), list_size));
         fork(steps);
         return cycles;
       }
@@ -873,7 +894,7 @@ struct ListCharges {
 }  // namespace
 
 uint64_t bound_list(const std::vector<uint8_t>& records, int n, int lanes, int list_size) {
-  if (list_size != 2 && list_size != 4 && list_size != 8) throw std::invalid_argument("list size");
+  if (!list_size_ok(list_size)) throw std::invalid_argument("list size");
   ListCharges charges{records, lanes, list_size};
   const uint64_t cycles = charges.node(size_t(1) << n, -1);
   if (charges.next != records.size()) throw std::runtime_error("record stream longer than the tree");
@@ -1127,7 +1148,7 @@ uint8_t validate(const Descriptor& desc, bool decode, const Build& build) {
   if (desc.e < desc.k || (length_ok && desc.e > length)) invalid = true;
   if (desc.crc_len > 24 || desc.crc_len >= desc.k) invalid = true;
   if (decode) {
-    if (list_size != 1 && list_size != 2 && list_size != 4 && list_size != 8) invalid = true;
+    if (list_size != 1 && !list_size_ok(list_size)) invalid = true;
     if (list_size > 1 && length_ok && length > 4096) invalid = true;
     if (list_size > 1 && length_ok && uint64_t(list_size) * length > (uint64_t(1) << build.n_max_log2)) invalid = true;
     if (adaptive && (desc.crc_len == 0 || list_size == 1)) invalid = true;

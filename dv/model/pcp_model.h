@@ -90,6 +90,14 @@ uint64_t bound_l1(const std::vector<uint8_t>& records, int n, int lanes);
 constexpr uint32_t METRIC_MAX = 65535;
 constexpr int RES_LAT = 12;
 constexpr int CAND_CYCLES = 4;
+constexpr int LIST_MAX = 32;
+
+// a candidate step takes CAND_CYCLES at L up to 8 and 6 cycles at 16 and 32, where each list
+// phase also ends with a row copy of 4 cycles
+bool list_size_ok(int list_size);
+int cand_cycles(int list_size);
+int copy_cycles(int list_size);
+int list_phase_cycles(int kind, int length, int list_size);
 
 uint32_t metric_add(uint32_t metric, uint64_t penalty);
 int list_steps(int kind, int length, int list_size);
@@ -99,7 +107,7 @@ std::vector<int> list_survivors(const std::vector<uint32_t>& metric0, const std:
                                 int list_size);
 std::vector<int> rank_paths(const std::vector<uint32_t>& metrics);
 
-// decoding at L = 2, 4 and 8
+// decoding at L = 2 to 32
 struct ListResult {
   std::vector<std::vector<uint8_t>> codewords;
   std::vector<uint32_t> metrics;
