@@ -115,6 +115,12 @@ package pcp_core_pkg;
   localparam int unsigned RES_LAT = 12;
   localparam int unsigned CAND_CYCLES = 4;
 
+  // lists above 8 paths take two more sorter cycles a step and copy the pointer rows afterwards
+  localparam int unsigned LIST_SHORT_LOG2 = 3;
+  localparam int unsigned CAND_CYCLES_SHORT = CAND_CYCLES;
+  localparam int unsigned CAND_CYCLES_LONG = 6;
+  localparam int unsigned COPY_CYCLES_LONG = 4;
+
   typedef logic [LIST_LOG2_W-1:0] list_log2_t;
   typedef logic [PM_W-1:0] pm_t;
   typedef logic [PEN_W-1:0] pen_t;
