@@ -29,7 +29,7 @@
 #define PCP_RING_CONS         0x10u
 
 #define PCP_ID_VALUE          0x50435031u
-#define PCP_VERSION_VALUE     0x00010001u
+#define PCP_VERSION_VALUE     0x00010002u
 
 /* CAP */
 #define PCP_CAP_LANES_MASK        0x000000FFu
@@ -70,6 +70,10 @@
 
 /* ring sizes */
 #define PCP_RING_SIZE_LOG2_MAX 15u
+
+/* largest LIST_SIZE, and log2 of the largest N of a list job */
+#define PCP_LIST_SIZE_MAX     32u
+#define PCP_LIST_N_MAX_LOG2   12u
 
 /* descriptor, 64 bytes, little endian */
 #define PCP_DESC_BYTES        64u

@@ -11,44 +11,56 @@ module pcp_queue_check
 
   localparam int unsigned LEN_W = N_MAX_LOG2 + 2;
   localparam int unsigned N_LOG2_W = $bits(job_o.n_log2);
-  localparam int unsigned LIST_W = $bits(job_o.list_size);
-  localparam int unsigned LOAD_W = LEN_W + LIST_W;
+  localparam int unsigned LOAD_LOG2_W = 9;
 
-  logic [LEN_W-1:0]  n_len;
-  logic [LEN_W-1:0]  k_len;
-  logic [LEN_W-1:0]  e_len;
-  logic [LOAD_W-1:0] list_load;
-  logic              list_legal;
-  logic              list_multi;
-  logic              n_bad;
-  logic              k_bad;
-  logic              e_bad;
-  logic              crc_bad;
-  logic              list_bad;
-  logic              adaptive_bad;
-  logic              chase_on;
-  logic              chase_bad;
-  logic              flags_bad;
-  logic              invalid;
-  logic              unsupported;
-  logic              unused_fields;
+  logic [LEN_W-1:0]       n_len;
+  logic [LEN_W-1:0]       k_len;
+  logic [LEN_W-1:0]       e_len;
+  logic [L_MAX_LOG2-1:0]  list_log2;
+  logic [LOAD_LOG2_W-1:0] list_load_log2;
+  logic                   list_legal;
+  logic                   list_multi;
+  logic                   n_bad;
+  logic                   k_bad;
+  logic                   e_bad;
+  logic                   crc_bad;
+  logic                   list_bad;
+  logic                   adaptive_bad;
+  logic                   chase_on;
+  logic                   chase_bad;
+  logic                   flags_bad;
+  logic                   invalid;
+  logic                   unsupported;
+  logic                   unused_fields;
 
   // code lengths, saturated where a field is out of range
   assign n_len = n_bad ? '1 : LEN_W'(1) << desc_i.n_log2[N_LOG2_W-1:0];
   assign k_len = (desc_i.k_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.k_len);
   assign e_len = (desc_i.e_len > 16'(N_MAX)) ? '1 : LEN_W'(desc_i.e_len);
 
+  // list size, a power of two up to L_MAX
+  always_comb begin
+    list_legal = 1'b0;
+    list_log2  = '0;
+    for (int unsigned i = 0; i <= L_MAX_LOG2; i++) begin
+      if (desc_i.list_size == 8'(1 << i)) begin
+        list_legal = 1'b1;
+        list_log2  = L_MAX_LOG2'(i);
+      end
+    end
+  end
+
+  // L * N above N_MAX, as a sum of logarithms
+  assign list_load_log2 = LOAD_LOG2_W'(desc_i.n_log2) + LOAD_LOG2_W'(list_log2);
+
   // field checks
   assign n_bad        = (desc_i.n_log2 < 8'(N_MIN_LOG2)) || (desc_i.n_log2 > 8'(N_MAX_LOG2));
   assign k_bad        = (desc_i.k_len == '0) || (k_len > n_len);
   assign e_bad        = (desc_i.e_len < desc_i.k_len) || (e_len > n_len);
   assign crc_bad      = (desc_i.crc_len > 8'(CRC_MAX)) || (16'(desc_i.crc_len) >= desc_i.k_len);
-  assign list_legal   = (desc_i.list_size == 8'd1) || (desc_i.list_size == 8'd2) ||
-                        (desc_i.list_size == 8'd4) || (desc_i.list_size == 8'd8);
   assign list_multi   = desc_i.list_size > 8'd1;
-  assign list_load    = LOAD_W'(n_len) * LOAD_W'(desc_i.list_size[LIST_W-1:0]);
   assign list_bad     = !list_legal || (list_multi && desc_i.n_log2 > 8'(LIST_N_MAX_LOG2)) ||
-                        (list_multi && (list_load > LOAD_W'(N_MAX)));
+                        (list_multi && (list_load_log2 > LOAD_LOG2_W'(N_MAX_LOG2)));
   assign adaptive_bad = desc_i.flags.adaptive &&
                         ((desc_i.crc_len == '0) || (desc_i.list_size == 8'd1));
   assign flags_bad    = |(desc_i.flags & ~(encode_i ? DESC_FLAGS_ENC_MASK : DESC_FLAGS_DEC_MASK));

@@ -382,5 +382,8 @@ module pcp_queue_cpl
   `PCP_ASSERT(raise_once_a, raise_q |-> (state_q == SEND_REQ) && !raise, clk_i, rst_ni)
   `PCP_ASSERT(rewrite_at_failed_a, resp_error |=> (issue_q == head_q) && (prod_q == $past(prod_q)),
               clk_i, rst_ni)
+  `PCP_ASSERT(list_used_size_a, dec_done_valid_i |-> $onehot0(dec_done_i.list_used)
+                                && (dec_done_i.list_used <= LIST_W'(L_MAX)), clk_i, rst_ni)
+  `PCP_COVER(list_used_max_c, take_dec && (dec_done_i.list_used == LIST_W'(L_MAX)), clk_i, rst_ni)
 
 endmodule

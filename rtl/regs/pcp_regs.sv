@@ -75,7 +75,6 @@ module pcp_regs
   localparam int unsigned CAUSES = $bits(irq_cause_t);
   localparam int unsigned DESC_ALIGN_LOG2 = $clog2(DESC_BYTES);
   localparam int unsigned CPL_ALIGN_LOG2 = $clog2(CPL_BYTES);
-  localparam int unsigned L_MAX_LOG2 = $clog2(L_MAX);
 
   localparam word_t CAP_VALUE = word_t'({
     13'd0, 1'b1, COMBINE_EN, LIST_EN, 4'(LIST_EN ? L_MAX_LOG2 : 0), 4'(N_MAX_LOG2), 8'(LANES)
