@@ -54,9 +54,6 @@ module pcp_select
   localparam int unsigned CNT_W = LANES_LOG2 + 1;
   localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2;
   localparam int unsigned LINE_ADDR_W = N_MAX_LOG2 - $clog2(AXI_DATA_W);
-  localparam int unsigned EXTRACT_LAT = 5;
-  localparam int unsigned FIFO_DEPTH = CW_RD_LAT + EXTRACT_LAT + 2;
-  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
   if (LANES > AXI_DATA_W || LANES < 16) begin : g_lanes_check
     $error("pcp_select supports 16 to 128 lanes");
@@ -88,7 +85,6 @@ module pcp_select
   logic              aborted;
   logic [15:0]       payload_len;
   logic [WORD_IDX_W:0] words;
-  logic [LANES-1:0]  lane_valid;
 
   // list jobs
   path_t             rank;
@@ -121,12 +117,6 @@ module pcp_select
                        (WORD_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(LANES_LOG2)) :
                        (WORD_IDX_W + 1)'(1);
 
-  always_comb begin
-    for (int j = 0; j < LANES; j++) begin
-      lane_valid[j] = (tok_q.job.n_log2 >= 4'(LANES_LOG2)) || (j < (32'(1) << tok_q.job.n_log2));
-    end
-  end
-
   // the result buffer is taken at the start of a selection and freed with its last beat
   // every further attempt comes back to the buffer its first attempt holds
   assign job_ready_o = handoff_in_ready && (((state_q == A_IDLE) && !res_busy_q) ||
@@ -134,111 +124,50 @@ module pcp_select
   assign take        = job_valid_i && job_ready_o;
   assign take_again  = take && (state_q == A_HOLD);
 
-  // codeword and mask reads, the mask one cycle later to align the latencies
-  logic [WORD_IDX_W:0]    rd_next_q;
-  logic                   rd_issue;
-  logic [FIFO_CNT_W-1:0]  inflight_q;
-  logic [FIFO_CNT_W-1:0]  fifo_count;
-  logic                   mask_en_q;
-  logic [MASK_ADDR_W-1:0] mask_addr_q;
-  logic [CW_RD_LAT-1:0]   cw_pipe_q;
-  logic [CW_RD_LAT-1:0]   cw_last_q;
-
-  assign rd_issue     = (state_q == A_RUN) && (rd_next_q < words) &&
-                        ((inflight_q + fifo_count) < FIFO_CNT_W'(FIFO_DEPTH));
-  assign cw_rd_en_o   = rd_issue;
-  assign cw_rd_addr_o = CW_ADDR_W'(rd_next_q);
-  assign cw_rd_rank_o = rank;
-  assign mask_rd_en_o   = mask_en_q;
-  assign mask_rd_addr_o = mask_addr_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_en_q <= 1'b0;
-      cw_pipe_q <= '0;
-      cw_last_q <= '0;
-    end else begin
-      mask_en_q <= rd_issue;
-      cw_pipe_q <= {cw_pipe_q[CW_RD_LAT-2:0], rd_issue};
-      cw_last_q <= {cw_last_q[CW_RD_LAT-2:0], rd_issue && (rd_next_q + 1'b1 == words)};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_issue) begin
-      mask_addr_q <= {tok_q.prof.order[0], WORD_IDX_W'(rd_next_q)};
-    end
-  end
-
-  // information bit extraction
-  logic              ext_valid;
-  logic              ext_last;
-  logic [LANES-1:0]  ext_cw;
-  logic [LANES-1:0]  ext_bits;
-  logic [CNT_W-1:0]  ext_count;
-
-  pcp_sel_extract u_extract (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .valid_i (cw_pipe_q[CW_RD_LAT-1]),
-    .last_i  (cw_last_q[CW_RD_LAT-1]),
-    .cw_i    (cw_rd_data_i & lane_valid),
-    .mask_i  (mask_rd_data_i | ~lane_valid),
-    .valid_o (ext_valid),
-    .last_o  (ext_last),
-    .cw_o    (ext_cw),
-    .bits_o  (ext_bits),
-    .count_o (ext_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= inflight_q + FIFO_CNT_W'(rd_issue) - FIFO_CNT_W'(ext_valid);
-    end
-  end
-
-  typedef struct packed {
-    logic             last;
-    logic [LANES-1:0] cw;
-    logic [LANES-1:0] bits;
-    logic [CNT_W-1:0] count;
-  } word_t;
+  // codeword reads of the ranked path, information bit extraction
+  logic             rd_idle;
+  logic             rd_last;
+  logic             word_valid;
+  logic             word_last;
+  logic [LANES-1:0] word_cw;
+  logic [LANES-1:0] word_bits;
+  logic [CNT_W-1:0] word_count;
+  logic             word_pop;
+  logic             word_flush;
 
   // an abort waits for the reads in flight and for the crc to take a word it was offered
-  logic  drain_done;
-  logic  pack_out_valid;
+  logic             drain_done;
+  logic             pack_out_valid;
 
-  word_t fifo_in;
-  word_t fifo_out;
-  logic  fifo_in_ready;
-  logic  fifo_out_valid;
-  logic  fifo_pop;
-  logic  fifo_flush;
+  assign drain_done = rd_idle && !pack_out_valid;
+  assign word_flush = (state_q == A_DRAIN) && drain_done;
 
-  assign drain_done    = (inflight_q == '0) && !pack_out_valid;
-  assign fifo_in.last  = ext_last;
-  assign fifo_in.cw    = ext_cw;
-  assign fifo_in.bits  = ext_bits;
-  assign fifo_in.count = ext_count;
-  assign fifo_flush    = (state_q == A_DRAIN) && drain_done;
-
-  pcp_fifo #(
-    .data_t (word_t),
-    .DEPTH  (FIFO_DEPTH)
-  ) u_word_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (fifo_flush),
-    .in_valid_i  (ext_valid),
-    .in_ready_o  (fifo_in_ready),
-    .in_data_i   (fifo_in),
-    .out_valid_o (fifo_out_valid),
-    .out_ready_i (fifo_pop),
-    .out_data_o  (fifo_out),
-    .count_o     (fifo_count)
+  pcp_sel_read u_read (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (take || restart),
+    .run_i          (state_q == A_RUN),
+    .words_i        (words),
+    .n_log2_i       (tok_q.job.n_log2),
+    .prof_slot_i    (tok_q.prof.order[0]),
+    .cw_rd_en_o     (cw_rd_en_o),
+    .cw_rd_addr_o   (cw_rd_addr_o),
+    .cw_rd_data_i   (cw_rd_data_i),
+    .mask_rd_en_o   (mask_rd_en_o),
+    .mask_rd_addr_o (mask_rd_addr_o),
+    .mask_rd_data_i (mask_rd_data_i),
+    .flush_i        (word_flush),
+    .word_valid_o   (word_valid),
+    .word_ready_i   (word_pop),
+    .word_last_o    (word_last),
+    .word_cw_o      (word_cw),
+    .word_bits_o    (word_bits),
+    .word_count_o   (word_count),
+    .idle_o         (rd_idle),
+    .last_read_o    (rd_last)
   );
+
+  assign cw_rd_rank_o = rank;
 
   // payload packing and crc check
   logic             pack_in_ready;
@@ -251,8 +180,8 @@ module pcp_select
   logic             pack_clear;
 
   assign crc_on     = (tok_q.job.crc_len != '0);
-  assign pack_clear = take || fifo_flush || restart;
-  assign fifo_pop   = (state_q == A_RUN) && fifo_out_valid && pack_in_ready;
+  assign pack_clear = take || word_flush || restart;
+  assign word_pop   = (state_q == A_RUN) && word_valid && pack_in_ready;
 
   pcp_sel_crc u_crc (
     .clk_i         (clk_i),
@@ -264,10 +193,10 @@ module pcp_select
     .crc_len_i     (tok_q.job.crc_len),
     .payload_len_i (payload_len),
     .clear_i       (pack_clear),
-    .in_valid_i    (fifo_pop),
+    .in_valid_i    (word_pop),
     .in_ready_o    (pack_in_ready),
-    .in_bits_i     (fifo_out.bits),
-    .in_count_i    (fifo_out.count),
+    .in_bits_i     (word_bits),
+    .in_count_i    (word_count),
     .tail_i        (state_q == A_TAIL),
     .empty_o       (pack_empty),
     .word_valid_o  (pack_out_valid),
@@ -337,9 +266,9 @@ module pcp_select
   logic [LINE_ADDR_W-1:0] res_rd_addr;
   beat_t                  res_rd_data;
 
-  assign line_in   = !quiet && (tok_q.job.flags.out_codeword ? fifo_pop :
+  assign line_in   = !quiet && (tok_q.job.flags.out_codeword ? word_pop :
                                  (pack_out_taken && state_q != A_DRAIN));
-  assign line_word = tok_q.job.flags.out_codeword ? fifo_out.cw : pack_out_word;
+  assign line_word = tok_q.job.flags.out_codeword ? word_cw : pack_out_word;
 
   pcp_sel_line u_line (
     .clk_i      (clk_i),
@@ -356,14 +285,13 @@ module pcp_select
 
   // job control
   logic last_popped;
-  assign last_popped = fifo_pop && fifo_out.last;
+  assign last_popped = word_pop && word_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q    <= A_IDLE;
       res_busy_q <= 1'b0;
       released_q <= 1'b0;
-      rd_next_q  <= '0;
       uses_q     <= 1'b0;
       cycles_q   <= '0;
       counting_q <= 1'b0;
@@ -378,7 +306,6 @@ module pcp_select
       case (state_q)
         A_IDLE: begin
           if (take) begin
-            rd_next_q  <= '0;
             released_q <= 1'b0;
             if (job_i.status == ST_OK) begin
               res_busy_q <= 1'b1;
@@ -393,9 +320,6 @@ module pcp_select
           end
         end
         A_RUN: begin
-          if (rd_issue) begin
-            rd_next_q <= rd_next_q + 1'b1;
-          end
           if (aborted) begin
             counting_q <= 1'b0;
             state_q    <= A_DRAIN;
@@ -423,8 +347,7 @@ module pcp_select
             counting_q <= 1'b0;
             state_q    <= A_HOLD;
           end else if (restart) begin
-            rd_next_q <= '0;
-            state_q   <= A_RUN;
+            state_q <= A_RUN;
           end else if (crc_done && aborted && (quiet || (!final_pass && !crc_match))) begin
             counting_q <= 1'b0;
             state_q    <= A_DRAIN;
@@ -443,7 +366,6 @@ module pcp_select
         end
         A_HOLD: begin
           if (take) begin
-            rd_next_q  <= '0;
             released_q <= 1'b0;
             if (job_i.status == ST_OK) begin
               cycles_q   <= resume_cycles;
@@ -492,8 +414,7 @@ module pcp_select
   // a list job can read it again until a rank passes the crc, so it releases at that check
   // a quiet attempt reads a passing rank again, so it releases only when its last rank fails
   assign sel_release_o = !released_q && (
-                           (!quiet && final_pass && cw_pipe_q[CW_RD_LAT-1] &&
-                            cw_last_q[CW_RD_LAT-1]) ||
+                           (!quiet && final_pass && rd_last) ||
                            (!quiet && crc_done && !final_pass && crc_match) ||
                            (quiet && crc_done && final_pass && !crc_match) ||
                            ((state_q == A_DRAIN) && drain_done));
@@ -581,9 +502,7 @@ module pcp_select
 
   // checks
   `PCP_ASSERT(handoff_count_a, handoff_count <= 2'd2, clk_i, rst_ni)
-  `PCP_ASSERT(mask_read_paired_a, mask_rd_en_o == cw_pipe_q[0], clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(job_in_hs_a, job_valid_i, job_ready_o, job_i, clk_i, rst_ni)
-  `PCP_ASSERT(word_fifo_room_a, !ext_valid || fifo_in_ready, clk_i, rst_ni)
   `PCP_ASSERT(handoff_room_a, !handoff_push || handoff_in_ready, clk_i, rst_ni)
   `PCP_ASSERT(buffer_single_owner_a, !(take && !take_again && job_i.status == ST_OK && res_busy_q),
               clk_i, rst_ni)
@@ -606,16 +525,15 @@ module pcp_select
   `PCP_COVER(pattern_aborted_c, (state_q == A_DRAIN) && quiet, clk_i, rst_ni)
   `PCP_ASSERT(result_write_owned_a, !res_wr_en || res_busy_q, clk_i, rst_ni)
   `PCP_ASSERT(free_when_busy_a, !res_free || res_busy_q, clk_i, rst_ni)
-  `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words, clk_i, rst_ni)
   `PCP_ASSERT(release_once_a, !(sel_release_o && released_q), clk_i, rst_ni)
   `PCP_ASSERT(no_read_after_release_a, !(cw_rd_en_o && released_q), clk_i, rst_ni)
-  `PCP_ASSERT(inflight_range_a, inflight_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
-  `PCP_ASSERT(rank_range_a, !cw_rd_en_o || tok_q.paths <= 4'd1 || 4'(rank) < tok_q.paths, clk_i,
+  `PCP_ASSERT(rank_range_a, !cw_rd_en_o || tok_q.paths <= LIST_W'(1) || LIST_W'(rank) < tok_q.paths,
+              clk_i, rst_ni)
+  `PCP_ASSERT(paths_range_a, !take || job_i.paths <= LIST_W'(L_MAX), clk_i, rst_ni)
+  `PCP_ASSERT(restart_quiet_a, !restart || (rd_idle && !word_valid && pack_empty), clk_i, rst_ni)
+  `PCP_ASSERT(single_rank_a,
+              (state_q == A_IDLE) || tok_q.paths > LIST_W'(1) || (rank == '0 && !retry), clk_i,
               rst_ni)
-  `PCP_ASSERT(restart_quiet_a, !restart || (inflight_q == '0 && !fifo_out_valid && pack_empty),
-              clk_i, rst_ni)
-  `PCP_ASSERT(single_rank_a, (state_q == A_IDLE) || tok_q.paths > 4'd1 || (rank == '0 && !retry),
-              clk_i, rst_ni)
 
 endmodule

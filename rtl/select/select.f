@@ -1,4 +1,5 @@
 rtl/select/pcp_sel_extract.sv
+rtl/select/pcp_sel_read.sv
 rtl/select/pcp_sel_pack.sv
 rtl/select/pcp_sel_crc.sv
 rtl/select/pcp_sel_path.sv
