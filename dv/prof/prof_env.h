@@ -29,6 +29,9 @@ constexpr int kSlotRecords = 8192;
 constexpr int kSlotWords = kSlotRecords / 16;
 constexpr int kMaskWords = (1 << kNMaxLog2) / kLanes;
 
+// list size and LIST_USED fields, LIST_W of the package
+constexpr unsigned kListWidth = 6;
+
 // dec_token_t, most significant field first
 enum Field {
   F_ID, F_RING_INDEX, F_TAG, F_N_LOG2, F_K_LEN, F_E_LEN, F_CRC_LEN, F_CRC_POLY, F_CRC_INIT, F_FLAGS,
@@ -37,8 +40,8 @@ enum Field {
   F_CHASE, F_DECODE_CYCLES, F_SELECT_CYCLES, F_FIELDS
 };
 
-constexpr unsigned kFieldWidth[F_FIELDS] = {3, 16, 32, 4, 16, 16, 5, 24, 24, 16, 4, 16, 64, 64,
-                                            64, 64, 8, 4, 8, 3, 1, 1, 1, 1, 4, 7, 8, 32, 32};
+constexpr unsigned kFieldWidth[F_FIELDS] = {3, 16, 32, 4, 16, 16, 5, 24, 24, 16, kListWidth, 16, 64, 64,
+                                            64, 64, 8, 4, 8, 3, 1, 1, 1, 1, kListWidth, 7, 8, 32, 32};
 
 inline unsigned field_lsb(Field f) {
   unsigned lsb = 0;

@@ -44,6 +44,11 @@ module pcp_queue_tb;
   localparam int ENC = 1;
   localparam int unsigned SCENARIO_CYCLES = 400000;
 
+  // the specification's identity and list limits
+  localparam logic [31:0] SPEC_VERSION    = 32'h0001_0002;
+  localparam int          SPEC_LIST_MAX   = 32;
+  localparam int          SPEC_LIST_N_MAX = 4096;
+
   // clock, reset and random numbers
   logic        clk;
   logic        rst_ni;
@@ -372,8 +377,8 @@ module pcp_queue_tb;
     if (e < k || e > n) bad = 1;
     if (c > 24 || c >= k) bad = 1;
     if (ring == DEC) begin
-      if (!(l == 1 || l == 2 || l == 4 || l == 8)) bad = 1;
-      if (l > 1 && n > 4096) bad = 1;
+      if (!(l inside {1, 2, 4, 8, 16, 32})) bad = 1;
+      if (l > 1 && n > SPEC_LIST_N_MAX) bad = 1;
       if (l > 1 && l * n > int'(N_MAX)) bad = 1;
       if (flags[0] && (c == 0 || l == 1)) bad = 1;
       if (t > 0 && (t > 6 || c == 0 || p > (1 << t) || t > e)) bad = 1;
@@ -423,7 +428,7 @@ module pcp_queue_tb;
         3: d.e_len = d.k_len - 1'b1;
         4: d.crc_len = 8'(urange(25, 255));
         5: d.flags = desc_flags_t'(16'(d.flags) | (16'h0080 << urange(0, 8)));
-        6: d.list_size = 8'(urange(2, 8));
+        6: d.list_size = 8'(urange(2, 40));
         7: d.flags.adaptive = 1'b1;
         default: d.flags.combine = 1'b1;
       endcase
@@ -442,7 +447,7 @@ module pcp_queue_tb;
     j.crc_poly   = d.crc_poly[23:0];
     j.crc_init   = d.crc_init[23:0];
     j.flags      = d.flags;
-    j.list_size  = d.list_size[3:0];
+    j.list_size  = d.list_size[LIST_W-1:0];
     j.profile_id = d.profile_id;
     j.mask_addr  = d.mask_addr;
     j.in_addr    = d.in_addr;
@@ -902,7 +907,7 @@ module pcp_queue_tb;
         dec_out.buf_id         = 1'(rnd());
         dec_out.crc_ok         = 1'(rnd());
         dec_out.comb_undefined = 1'(rnd());
-        dec_out.list_used      = 4'(urange(0, 8));
+        dec_out.list_used      = (urange(0, 6) == 0) ? '0 : LIST_W'(1 << urange(0, 5));
         dec_out.attempts       = 4'(urange(0, 2));
         dec_out.decode_cycles  = rnd();
         dec_out.select_cycles  = rnd();
@@ -1331,10 +1336,10 @@ module pcp_queue_tb;
     rready <= 1'b0;
     expect_eq(rdata, 32'h5043_5031, "first read after reset");
 
-    cap = 32'(LANES) | (32'(N_MAX_LOG2) << 8) | (LIST_EN ? 32'h3000 : 0) |
+    cap = 32'(LANES) | (32'(N_MAX_LOG2) << 8) | (LIST_EN ? 32'($clog2(SPEC_LIST_MAX)) << 12 : 0) |
           (32'(LIST_EN) << 16) | (32'(COMBINE_EN) << 17) | (32'h1 << 18);
     reg_expect(R_ID, 32'h5043_5031, "ID");
-    reg_expect(R_VERSION, 32'h0001_0001, "VERSION");
+    reg_expect(R_VERSION, SPEC_VERSION, "VERSION");
     reg_expect(R_CAP, cap, "CAP");
     reg_expect(R_CTRL, 0, "CTRL");
     reg_expect(R_CMD, 0, "CMD");
@@ -1418,7 +1423,7 @@ module pcp_queue_tb;
     reg_write(R_ENC_RING + R_CONS, 32'h55);
     reg_write(R_CPL_RING + R_PROD, 32'h55);
     reg_expect(R_ID, 32'h5043_5031, "ID after write");
-    reg_expect(R_VERSION, 32'h0001_0001, "VERSION after write");
+    reg_expect(R_VERSION, SPEC_VERSION, "VERSION after write");
     reg_expect(R_STATUS, ST_IDLE_BIT, "STATUS after write");
     reg_expect(R_DEC_RING + R_CONS, 0, "DEC_CONS after write");
     reg_expect(R_ENC_RING + R_CONS, 0, "ENC_CONS after write");
@@ -1534,9 +1539,33 @@ module pcp_queue_tb;
     int    ks [6] = '{0, 1, 63, 64, 65, 16'hFFFF};
     int    es [6] = '{9, 10, 11, 64, 65, 16'hFFFF};
     int    cs [6] = '{0, 23, 24, 25, 26, 255};
-    int    ls [8] = '{0, 1, 2, 3, 4, 5, 8, 16};
-    int    adaptive_lists [2] = '{1, 4};
+    int    ls [14] = '{0, 1, 2, 3, 4, 5, 8, 16, 24, 32, 33, 64, 128, 255};
+    int    adaptive_lists [4] = '{1, 4, 16, 32};
+    int    adaptive_n [5] = '{5, 7, 8, 10, 11};
+    int    largest [6];
     scenario_begin("descriptor validation");
+
+    // the largest N at L = 1 to 32 in the default and layout builds, as the specification
+    // states them, against the rule that the expectations below follow
+    if (N_MAX_LOG2 == 15) largest = '{32768, 4096, 4096, 4096, 2048, 1024};
+    else if (N_MAX_LOG2 == 12) largest = '{4096, 2048, 1024, 512, 256, 128};
+    else fail($sformatf("no list limits stated for N_MAX_LOG2 of %0d", N_MAX_LOG2));
+    for (int i = 0; i < 6 && (N_MAX_LOG2 == 15 || N_MAX_LOG2 == 12); i++) begin
+      for (int above = 0; above < 2; above++) begin
+        status_e want;
+        d = random_desc(DEC, 0);
+        d.n_log2 = 8'($clog2(largest[i]) + above);
+        d.k_len = 16'd20;
+        d.e_len = 16'(largest[i]);
+        d.crc_len = 8'd8;
+        d.flags = '0;
+        d.list_size = 8'(1 << i);
+        want = above ? ST_INVALID : (i == 0 || LIST_EN) ? ST_OK : ST_UNSUPPORTED;
+        expect_eq(spec_status(d, DEC), want, $sformatf("rule at L = %0d, N = %0d", 1 << i,
+                                                        largest[i] << above));
+      end
+    end
+
     set_traffic(3, 3);
     setup_rings(4, 4, 5);
     for (int ring = 0; ring < 2; ring++) begin
@@ -1593,30 +1622,32 @@ module pcp_queue_tb;
       d.e_len = 16'(n_max);
       d.crc_len = 8'd24;
       cases.push_back(d);
-      // list sizes, with N at and above 4096
-      for (int i = 0; i < 8; i++) begin
-        for (int n = 12; n <= 13; n++) begin
+      // list sizes at every code length from 32 to 8192
+      foreach (ls[i]) begin
+        for (int n = 5; n <= 13; n++) begin
           d = random_desc(ring, 0);
           d.n_log2 = 8'(n);
-          d.k_len = 16'd100;
-          d.e_len = 16'd4096;
+          d.k_len = 16'd20;
+          d.e_len = 16'(1 << n);
           d.crc_len = 8'd8;
           d.flags.adaptive = 1'b0;
           d.list_size = 8'(ls[i]);
           cases.push_back(d);
         end
       end
-      // adaptive with and without crc and list
+      // adaptive with and without crc, at list sizes up to 32 and around their largest N
       for (int c = 0; c < 2; c++) begin
-        for (int l = 0; l < 2; l++) begin
-          d = random_desc(ring, 0);
-          d.n_log2 = 8'd8;
-          d.k_len = 16'd100;
-          d.e_len = 16'd200;
-          d.crc_len = c ? 8'd16 : 8'd0;
-          d.list_size = 8'(adaptive_lists[l]);
-          d.flags.adaptive = 1'b1;
-          cases.push_back(d);
+        foreach (adaptive_lists[l]) begin
+          foreach (adaptive_n[n]) begin
+            d = random_desc(ring, 0);
+            d.n_log2 = 8'(adaptive_n[n]);
+            d.k_len = 16'd20;
+            d.e_len = 16'(1 << adaptive_n[n]);
+            d.crc_len = c ? 8'd16 : 8'd0;
+            d.list_size = 8'(adaptive_lists[l]);
+            d.flags.adaptive = 1'b1;
+            cases.push_back(d);
+          end
         end
       end
       // chase limits, P at 1, 2^T and 2^T + 1, and chase_p ignored with T of zero
