@@ -106,6 +106,11 @@ inline std::vector<std::string> cover_points() {
   for (int list_size : {2, 4, 8}) points.push_back("list decode OK at L=" + std::to_string(list_size));
   for (const char* point : {"list decode CRC_OK set", "list decode CRC_OK clear with CRC", "list decode ABORTED"})
     points.push_back(point);
+  for (int list_size : {16, 32}) {
+    points.push_back("list decode OK at L=" + std::to_string(list_size));
+    points.push_back("Chase pattern passed at L=" + std::to_string(list_size));
+  }
+  points.push_back("list decode ABORTED at L=32");
   for (int list_size : {1, 2, 4, 8}) points.push_back("Chase pattern passed at L=" + std::to_string(list_size));
   for (const char* point : {"Chase pattern passed after the adaptive retry", "Chase every pattern failed",
                             "Chase ABORTED during its patterns"})
@@ -266,6 +271,7 @@ class DataEnv : public Env {
         if (!(c.flags & 1) && crc_of_tag[c.tag]) cover("list decode CRC_OK clear with CRC");
       }
       if (list_size > 1 && c.status == ST_ABORTED) cover("list decode ABORTED");
+      if (list_size == 32 && c.status == ST_ABORTED) cover("list decode ABORTED at L=32");
       if (c.type == 0 && c.status == ST_OK && (c.chase & PCP_CPL_CHASE_PASSED)) {
         cover("Chase pattern passed at L=" + std::to_string(c.list_used));
         const unsigned patterns = (c.chase & PCP_CPL_CHASE_PATTERN_MASK) + 1u;
@@ -289,6 +295,12 @@ class DataEnv : public Env {
               j.what.c_str(), c.tag, c.cycles, (unsigned long long)elapsed);
       }
     }
+  }
+
+  const Completion* record_of(uint32_t tag) const {
+    for (const CplRecord& r : records)
+      if (r.c.tag == tag) return &r.c;
+    return nullptr;
   }
 
   // software keeps no more jobs in a ring than it holds entries

@@ -207,3 +207,112 @@ PCP_TEST(perf_chase_patterns) {
           1 << c.n, c.k, c.list_size, ratio, c.target);
   }
 }
+
+// back-to-back frames with an 11-bit CRC: (2048, 1723) at L = 16 and (1024, 512) at L = 32
+PCP_TEST(perf_list32_decode) {
+  struct Case {
+    int code;
+    int list_size;
+  };
+  for (const Case& c : {Case{2, 16}, Case{0, 32}}) {
+    DataEnv env(AxiMemConfig::fast());
+    env.power_on();
+    env.start(4, 4, 5);
+    const int frames = 8;
+    const TestCode& code = kTestCodes[c.code];
+    const int length = 1 << code.n_log2;
+    const std::vector<uint8_t> frozen = frozen_bhattacharyya(code.n_log2, code.k, code.design_db);
+    const Descriptor d = code_desc(code.n_log2, code.k, length, 11, 0, c.list_size);
+    for (int frame = 0; frame < frames; ++frame)
+      decode_frame(env, frozen, d, code.frame_db, name("perf list frame", d), false);
+    const uint64_t bound = bound_list(compile_profile(frozen), code.n_log2, build().lanes, c.list_size);
+    check(env.last_decode.bound == bound, "the job model gives a bound of %llu cycles, bound_list %llu",
+          (unsigned long long)env.last_decode.bound, (unsigned long long)bound);
+    env.doorbell(true);
+    Arrivals arrivals;
+    wait_records(env, frames, arrivals, 8000000);
+
+    double worst = 0;
+    unsigned ok = 0;
+    for (const CplRecord& r : env.records) {
+      worst = std::max(worst, double(r.c.cycles) / double(bound));
+      ok += r.c.status == ST_OK ? 1 : 0;
+    }
+    check(ok == unsigned(frames), "%u of %d list frames completed OK", ok, frames);
+    const double span = double(arrivals.decode.back() - arrivals.decode.front());
+    const double bits_per_cycle = double(code.k - 11) * (frames - 1) / span;
+    std::printf("perf: (%d, %d) C=11 L=%d bound %llu cycles, worst decode cycles %.0f, ratio %.3f (target 1.15)\n",
+                length, code.k, c.list_size, (unsigned long long)bound, worst * bound, worst);
+    std::printf("perf: (%d, %d) C=11 L=%d %.1f cycles per frame, %.1f Mbit/s of payload at 333 MHz\n", length, code.k,
+                c.list_size, span / (frames - 1), bits_per_cycle * kClockHz / 1e6);
+    check(worst <= 1.15, "(%d, %d) L = %d: list decode cycles %.3f times the bound, target 1.15", length, code.k,
+          c.list_size, worst);
+  }
+}
+
+namespace {
+
+// FER 1e-2 at L = 1 for (1024, 512) with the 11-bit CRC, from the model's fer-point search (2.797 dB)
+constexpr double kAdaptive32Ebn0 = 2.80;
+
+}  // namespace
+
+// (1024, 512) with the 11-bit CRC near FER 1e-2 at L = 1, adaptive at Lmax = 32 and then plain at L = 1
+PCP_TEST(perf_adaptive_l32) {
+  DataEnv env(AxiMemConfig::fast(), 400000000);
+  env.power_on();
+  env.start(5, 4, 6);
+  const int frames = 2000;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.5);
+  const Descriptor adaptive = code_desc(10, 512, 1024, 11, PCP_FLAG_ADAPTIVE, 32);
+  Descriptor plain = adaptive;
+  plain.flags = 0;
+  plain.list_size = 1;
+
+  std::vector<std::vector<uint8_t>> inputs;
+  for (int frame = 0; frame < frames; ++frame) {
+    const std::vector<uint8_t> payload = random_bits(512 - 11, env.rng);
+    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 11, plain.crc_poly, plain.crc_init), frozen);
+    inputs.push_back(transmitted(awgn(codeword, kAdaptive32Ebn0, 501.0 / 1024, env.rng()), 1024, false));
+  }
+
+  auto run = [&](const Descriptor& d, const char* what, double& average, unsigned& retries, double& worst) {
+    const size_t first_record = env.records.size();
+    retries = 0;
+    std::vector<uint64_t> bounds;
+    for (const auto& input : inputs) {
+      env.decode(frozen, d, input, false, what);
+      retries += env.last_decode.record.attempts == 2;
+      bounds.push_back(env.last_decode.bound);
+    }
+    env.doorbell(true);
+    env.finish(400000000);
+    uint64_t sum = 0;
+    unsigned counted = 0;
+    worst = 0;
+    for (size_t i = first_record; i < env.records.size(); ++i) {
+      const Completion& c = env.records[i].c;
+      if (c.status != ST_OK) continue;
+      sum += c.cycles;
+      worst = std::max(worst, double(c.cycles) / double(bounds.at(i - first_record)));
+      ++counted;
+    }
+    check(counted == unsigned(frames), "%s: %u of %d records OK", what, counted, frames);
+    average = counted ? double(sum) / counted : 0;
+  };
+  double adaptive_average = 0, plain_average = 0, adaptive_worst = 0, plain_worst = 0;
+  unsigned retries = 0, plain_retries = 0;
+  run(adaptive, "perf adaptive Lmax 32 frame", adaptive_average, retries, adaptive_worst);
+  run(plain, "perf L = 1 frame", plain_average, plain_retries, plain_worst);
+
+  const double ratio = plain_average > 0 ? adaptive_average / plain_average : 0;
+  std::printf("perf: (1024, 512) C=11 adaptive Lmax=32 at %.2f dB, %d frames, %u retried, average decode cycles %.1f"
+              " over %.1f at L=1, ratio %.3f\n",
+              kAdaptive32Ebn0, frames, retries, adaptive_average, plain_average, ratio);
+  std::printf("perf: (1024, 512) C=11 worst decode cycles over the bound of the attempts, %.3f adaptive and %.3f at"
+              " L=1\n", adaptive_worst, plain_worst);
+
+  // about 20 of 2,000 frames fail at L = 1 at this point
+  check(retries >= 5 && retries <= 60, "%u of %d adaptive jobs retried at the FER 1e-2 point", retries, frames);
+  check(plain_retries == 0, "%u jobs at L = 1 report two attempts", plain_retries);
+}

@@ -18,7 +18,7 @@ struct RegSpec {
 std::vector<RegSpec> reg_table() {
   return {
       {0x000, "ID", RO, 0x50435031, 0},
-      {0x004, "VERSION", RO, 0x00010001, 0},
+      {0x004, "VERSION", RO, 0x00010002, 0},
       {0x008, "CAP", RO, cap_expected(), 0},
       {0x010, "CTRL", RW, 0, 0x17},
       {0x014, "CMD", WO, 0, 0},
@@ -112,8 +112,10 @@ PCP_TEST(layout) {
       {"CPL_PROD offset", PCP_CPL_RING + PCP_RING_PROD, 0x08C},
       {"CPL_CONS offset", PCP_CPL_RING + PCP_RING_CONS, 0x090},
       {"ID value", PCP_ID_VALUE, 0x50435031},
-      {"VERSION value", PCP_VERSION_VALUE, 0x00010001},
+      {"VERSION value", PCP_VERSION_VALUE, 0x00010002},
       {"CAP list bit", PCP_CAP_LIST_EN, 1u << 16},
+      {"CAP largest list size field", PCP_CAP_L_MAX_LOG2_MASK, 0xFu << 12},
+      {"largest list size", PCP_LIST_SIZE_MAX, 32},
       {"CAP combine bit", PCP_CAP_COMBINE_EN, 1u << 17},
       {"CAP Chase bit", PCP_CAP_CHASE_EN, 1u << 18},
       {"CTRL bits", PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN << 4 | PCP_CTRL_CPL_EN << 8 | PCP_CTRL_STOP << 12,
@@ -350,38 +352,6 @@ PCP_TEST(unmapped_offsets) {
 }
 
 namespace {
-
-// drives an access in the cycle after the first rising edge with rst_ni high, which the port must
-// take at the second edge
-void first_access(Env& env, bool write, uint32_t offset, uint32_t data, const char* what) {
-  check(env.tb.rst_ni() && env.tb.edges_high() == 0, "%s: not in the release cycle", what);
-  env.axil.random_delays = false;
-  if (write)
-    env.axil.start_write(offset, data);
-  else
-    env.axil.start_read(offset);
-  env.tb.step(2);
-  uint64_t expected = env.tb.cycle();
-  env.tb.wait_until([&] { return write ? env.axil.write_done() : env.axil.read_done(); }, 100, what);
-  if (write) {
-    check(env.axil.aw_cycle() == expected && env.axil.w_cycle() == expected,
-          "%s: write taken at cycles %llu/%llu, expected %llu, the first with rst_ni high at two edges", what,
-          (unsigned long long)env.axil.aw_cycle(), (unsigned long long)env.axil.w_cycle(),
-          (unsigned long long)expected);
-  } else {
-    check(env.axil.ar_cycle() == expected,
-          "%s: read taken at cycle %llu, expected %llu, the first with rst_ni high at two edges", what,
-          (unsigned long long)env.axil.ar_cycle(), (unsigned long long)expected);
-  }
-  env.axil.random_delays = true;
-}
-
-void enter_release(Env& env, bool with_memory, unsigned low_cycles) {
-  env.tb.assert_reset();
-  if (with_memory) env.mem.reset();
-  env.tb.step(low_cycles);
-  env.tb.release_reset();
-}
 
 // runs a few jobs that need no decoder, leaving the block busy unless told to wait
 void some_traffic(Env& env, unsigned jobs) {

@@ -240,3 +240,121 @@ PCP_TEST(drop_unknown_id) {
         (unsigned long long)env.tb.design_errors());
   PCP_CHECK_EQ(env.rd(PCP_IRQ_STATUS) & ~PCP_IRQ_CPL, 0, "error causes after stray responses");
 }
+
+namespace {
+
+// an SPC root that is all list phase at L = 32: 31 candidate steps over 32 ranked positions, then the row copy
+Code list32_code(uint16_t profile_id) {
+  const unsigned n_log2 = std::min(10u, unsigned(PCP_N_MAX_LOG2) - 5);
+  Code code = make_code(n_log2, (1u << n_log2) - 1, 1u << n_log2, 16, profile_id);
+  code.desc.list_size = 32;
+  return code;
+}
+
+// LLR beats taken since the hook was attached
+struct LlrBeats {
+  uint64_t count = 0;
+  explicit LlrBeats(Env& env) {
+    env.tb.on_before_edge([this, &env] {
+      Top* top = env.top();
+      if (top->m_axi_rvalid_i && top->m_axi_rready_o && top->m_axi_rid_i == 2) ++count;
+    });
+  }
+};
+
+// waits for the last LLR beat of the decode job at a ring index
+void wait_input(Env& env, LlrBeats& beats, uint64_t from, uint16_t index, unsigned length) {
+  const uint64_t in_addr = env.mem.rd64(env.entry_addr(env.dec, index, kDescBytes) + 0x20);
+  const uint64_t need = (in_addr + length + 15) / 16 - in_addr / 16;
+  env.tb.wait_until([&] { return beats.count >= from + need; }, 200000, "the LLR load of the L = 32 job");
+}
+
+}  // namespace
+
+// reset of block and memory together in the middle of an L = 32 list phase, an access in the first cycle
+// after it, then L = 32 jobs that must decode exactly
+PCP_TEST(reset_all_in_list_phase) {
+  Env env(AxiMemConfig::stress(), 2000000);
+  env.power_on();
+  LlrBeats beats(env);
+  const Code code = list32_code(40);
+  const unsigned length = 1u << code.desc.n_log2;
+  const uint64_t bound = bound_list(compile_profile(code.frozen), code.desc.n_log2, PCP_LANES, 32);
+  check(validate(code.desc, true, build()) == (PCP_LIST_EN ? ST_OK : ST_UNSUPPORTED), "the L = 32 job is not valid");
+  for (unsigned round = 0; round < 8 && PCP_LIST_EN; round++) {
+    env.start(3, 3, 4);
+    Env::JobOpts o;
+    o.doorbell = false;
+    const uint64_t from = beats.count;
+    const uint16_t index = env.put_job(true, code, 0x6100 + 4 * round, o);
+    env.put_job(true, list32_code(41), 0x6101 + 4 * round, o);
+    env.doorbell(true);
+    wait_input(env, beats, from, index, length);
+    env.tb.step(unsigned(16 + round * (bound - 40) / 8));
+
+    enter_release(env, true, 1 + round % 3);
+    if (round % 2)
+      first_access(env, true, PCP_DEC_RING + PCP_RING_BASE_LO, 0x80, "write after a reset in an L = 32 list phase");
+    else
+      first_access(env, false, PCP_STATUS, 0, "read after a reset in an L = 32 list phase");
+    if (round % 2 == 0)
+      PCP_CHECK_EQ(env.axil.read_data(), PCP_STATUS_IDLE, "STATUS in the first read after a reset in a list phase");
+    env.mem.clear_log();
+    env.dec_expect.clear();
+    env.enc_expect.clear();
+    PCP_CHECK_EQ(env.rd(PCP_CPL_RING + PCP_RING_PROD), 0, "CPL_PROD after a reset in a list phase");
+    PCP_CHECK_EQ(env.rd(PCP_DEC_RING + PCP_RING_CONS), 0, "DEC_CONS after a reset in a list phase");
+    check(!env.top()->irq_o, "irq_o after a reset in a list phase");
+    env.tb.step(300);
+    check(env.mem.log().empty(), "round %u: %zu bursts after reset with the rings disabled", round,
+          env.mem.log().size());
+  }
+
+  // fresh jobs of the same profile and one at L = 1 behind them
+  env.start(3, 3, 4);
+  for (unsigned i = 0; i < 4; i++) env.put_job(true, list32_code(uint16_t(40 + i % 2)), 0x61F0 + i);
+  env.put_job(true, make_code(10, 512, 1024, 16, 42), 0x61F8);
+  env.collect(5, 1000000);
+  env.wait_idle();
+}
+
+// STOP in the middle of an L = 32 list phase, IDLE, then a reset of the block alone with an access in the first
+// cycle after it; the jobs fetched before STOP complete exactly, and so do the jobs after the reset
+PCP_TEST(reset_block_after_list_phase) {
+  Env env(AxiMemConfig::stress(), 2000000);
+  env.power_on();
+  LlrBeats beats(env);
+  const Code code = list32_code(50);
+  const unsigned length = 1u << code.desc.n_log2;
+  for (unsigned round = 0; round < 3 && PCP_LIST_EN; round++) {
+    env.start(3, 3, 4);
+    Env::JobOpts o;
+    o.doorbell = false;
+    const uint64_t from = beats.count;
+    const uint16_t index = env.put_job(true, code, 0x6200 + 8 * round, o);
+    for (unsigned i = 1; i < 4; i++) env.put_job(true, list32_code(uint16_t(50 + i % 2)), 0x6200 + 8 * round + i, o);
+    env.doorbell(true);
+    wait_input(env, beats, from, index, length);
+    env.tb.step(40 + 60 * round);
+    env.wr(PCP_CTRL, 7 | PCP_CTRL_STOP);
+    env.wait_idle(1000000);
+    env.drain();
+    const uint16_t fetched = uint16_t(env.rd(PCP_DEC_RING + PCP_RING_CONS));
+    check(uint16_t(env.dec.prod - fetched) == env.dec_expect.size(),
+          "round %u: %zu jobs without a record, %u not fetched", round, env.dec_expect.size(),
+          unsigned(uint16_t(env.dec.prod - fetched)));
+    env.dec_expect.clear();
+
+    enter_release(env, false, 2);
+    first_access(env, false, PCP_CTRL, 0, "read after a reset of the block alone after an L = 32 job");
+    PCP_CHECK_EQ(env.axil.read_data(), 0, "CTRL in the first read after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_DEC_RING + PCP_RING_CONS), 0, "DEC_CONS after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_CPL_RING + PCP_RING_PROD), 0, "CPL_PROD after a reset of the block alone");
+    PCP_CHECK_EQ(env.rd(PCP_STATUS), PCP_STATUS_IDLE, "STATUS after a reset of the block alone");
+    env.mem.clear_log();
+  }
+  env.start(3, 3, 4);
+  for (unsigned i = 0; i < 3; i++) env.put_job(true, list32_code(uint16_t(50 + i % 2)), 0x62F0 + i);
+  env.collect(3, 1000000);
+  env.wait_idle();
+}

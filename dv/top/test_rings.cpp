@@ -293,7 +293,15 @@ std::vector<Case> validation_cases() {
   }, ST_INVALID);
   add("LIST_SIZE of 0", true, [](Descriptor& d) { d.list_size = 0; }, ST_INVALID);
   add("LIST_SIZE of 3", true, [](Descriptor& d) { d.list_size = 3; }, ST_INVALID);
-  add("LIST_SIZE of 16", true, [](Descriptor& d) { d.list_size = 16; }, ST_INVALID);
+  add("LIST_SIZE of 64", true, [](Descriptor& d) { d.list_size = 64; }, ST_INVALID);
+  add("LIST_SIZE of 24", true, [](Descriptor& d) { d.list_size = 24; }, ST_INVALID);
+  add("LIST_SIZE of 33", true, [](Descriptor& d) { d.list_size = 33; }, ST_INVALID);
+  if (16u * 4096 > (1u << PCP_N_MAX_LOG2))
+    add("LIST_SIZE of 16 with N of 4096 above N_MAX", true, [](Descriptor& d) { d.n_log2 = 12; d.e = 4096; d.list_size = 16; }, ST_INVALID);
+  if (32u * 2048 > (1u << PCP_N_MAX_LOG2))
+    add("LIST_SIZE of 32 with N of 2048 above N_MAX", true, [](Descriptor& d) { d.n_log2 = 11; d.e = 2048; d.list_size = 32; }, ST_INVALID);
+  add("LIST_SIZE of 32 with N of 8192", true, [](Descriptor& d) { d.n_log2 = 13; d.e = 8192; d.list_size = 32; }, ST_INVALID);
+  add("ADAPTIVE with Lmax of 32 and C of 0", true, [](Descriptor& d) { d.n_log2 = 9; d.e = 512; d.k = 256; d.list_size = 32; d.crc_len = 0; d.flags = PCP_FLAG_ADAPTIVE; }, ST_INVALID);
   add("LIST_SIZE of 2 with N of 8192", true, [](Descriptor& d) { d.n_log2 = 13; d.e = 8192; d.list_size = 2; }, ST_INVALID);
   if (8u * 4096 > (1u << PCP_N_MAX_LOG2))
     add("LIST_SIZE of 8 with N of 4096 above N_MAX", true, [](Descriptor& d) { d.n_log2 = 12; d.e = 4096; d.list_size = 8; }, ST_INVALID);
@@ -319,6 +327,11 @@ std::vector<Case> validation_cases() {
   if (8u * 4096 <= (1u << PCP_N_MAX_LOG2))
     feature("LIST_SIZE of 8 with N of 4096", [](Descriptor& d) { d.n_log2 = 12; d.e = 4096; d.list_size = 8; });
   feature("ADAPTIVE with LIST_SIZE of 4", [](Descriptor& d) { d.list_size = 4; d.flags = PCP_FLAG_ADAPTIVE; });
+  feature("LIST_SIZE of 16", [](Descriptor& d) { d.list_size = 16; });
+  feature("LIST_SIZE of 32", [](Descriptor& d) { d.list_size = 32; });
+  feature("LIST_SIZE of 32 with N of 128", [](Descriptor& d) { d.n_log2 = 7; d.e = 128; d.k = 64; d.list_size = 32; });
+  feature("ADAPTIVE with LIST_SIZE of 32", [](Descriptor& d) { d.list_size = 32; d.flags = PCP_FLAG_ADAPTIVE; });
+  feature("Chase at LIST_SIZE of 16", [](Descriptor& d) { d.list_size = 16; d.flags = chase_flags(3, 8); });
   feature("COMBINE", [](Descriptor& d) { d.flags = PCP_FLAG_COMBINE; });
   feature("COMBINE with COMB_SG", [](Descriptor& d) { d.flags = PCP_FLAG_COMBINE | PCP_FLAG_COMB_SG; });
   return cs;

@@ -47,7 +47,7 @@ inline Build build_accepted() { return build(); }
 // CAP shows the features that descriptors may use
 inline uint32_t cap_expected() {
   Build b = build_accepted();
-  return uint32_t(b.lanes) | uint32_t(b.n_max_log2) << 8 | uint32_t(b.list_en ? 3 : 0) << 12 |
+  return uint32_t(b.lanes) | uint32_t(b.n_max_log2) << 8 | uint32_t(b.list_en ? 5 : 0) << 12 |
          uint32_t(b.list_en) << 16 | uint32_t(b.combine_en) << 17 | 1u << 18;
 }
 
@@ -404,6 +404,38 @@ class Env {
            t->s_axil_bvalid_o, t->s_axil_rvalid_o, t->irq_o);
   }
 };
+
+// drives an access in the cycle after the first rising edge with rst_ni high, which the port must
+// take at the second edge
+inline void first_access(Env& env, bool write, uint32_t offset, uint32_t data, const char* what) {
+  check(env.tb.rst_ni() && env.tb.edges_high() == 0, "%s: not in the release cycle", what);
+  env.axil.random_delays = false;
+  if (write)
+    env.axil.start_write(offset, data);
+  else
+    env.axil.start_read(offset);
+  env.tb.step(2);
+  uint64_t expected = env.tb.cycle();
+  env.tb.wait_until([&] { return write ? env.axil.write_done() : env.axil.read_done(); }, 100, what);
+  if (write) {
+    check(env.axil.aw_cycle() == expected && env.axil.w_cycle() == expected,
+          "%s: write taken at cycles %llu/%llu, expected %llu, the first with rst_ni high at two edges", what,
+          (unsigned long long)env.axil.aw_cycle(), (unsigned long long)env.axil.w_cycle(),
+          (unsigned long long)expected);
+  } else {
+    check(env.axil.ar_cycle() == expected,
+          "%s: read taken at cycle %llu, expected %llu, the first with rst_ni high at two edges", what,
+          (unsigned long long)env.axil.ar_cycle(), (unsigned long long)expected);
+  }
+  env.axil.random_delays = true;
+}
+
+inline void enter_release(Env& env, bool with_memory, unsigned low_cycles) {
+  env.tb.assert_reset();
+  if (with_memory) env.mem.reset();
+  env.tb.step(low_cycles);
+  env.tb.release_reset();
+}
 
 }  // namespace pcp
 
