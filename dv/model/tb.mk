@@ -22,12 +22,14 @@ test-model: $(MODEL_BUILD)/model_test
 
 ACCURACY_FRAMES ?= 10000
 ACCURACY_ROWS   ?= all
+ACCURACY_JOBS   ?= $(JOBS)
 
-# outside make test: about 11 minutes for the rows without Chase and 85 more for the Chase rows
-# (ACCURACY_ROWS=plain or chase runs one part)
+# outside make test: one worker process a row, longest first, up to ACCURACY_JOBS at once.
+# ACCURACY_ROWS is all or a comma-separated list of check, plain (L = 1 and 4), chase and large
+# (L = 16 and 32).
 accuracy: $(MODEL_BUILD)/model_tool
-	$(MODEL_PYTHON) $(MODEL_DIR)/accuracy.py $(MODEL_BUILD)/model_tool $(MODEL_BUILD)/accuracy $(ACCURACY_FRAMES) \
-	  $(ACCURACY_ROWS)
+	$(MODEL_PYTHON) $(MODEL_DIR)/accuracy.py --jobs $(ACCURACY_JOBS) $(MODEL_BUILD)/model_tool \
+	  $(MODEL_BUILD)/accuracy $(ACCURACY_FRAMES) $(ACCURACY_ROWS)
 
 # outside make test: the Eb/N0 of the adaptive performance run, FER 1e-2 at L = 1 with its CRC (about 35 seconds)
 .PHONY: adaptive-ebn0
