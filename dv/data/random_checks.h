@@ -20,6 +20,11 @@ constexpr unsigned kRecordWrite = 0, kCombWrite = 1, kResultWrite = 2, kEncodeWr
 constexpr uint64_t kAbortReach = 4;
 constexpr uint64_t kErrorBound = 4 + 8;
 
+// A combining job cannot be aborted once its load has ended. The testbench allows this many cycles
+// from the last read beat at the port to the start of the write-back inside the block, and the
+// figure is not the specification's.
+constexpr uint64_t kWritebackStart = 64;
+
 using Pair = std::pair<uint8_t, uint8_t>;
 
 // the traffic's state, and the checks of its records, buffers and bursts
@@ -61,6 +66,8 @@ class TrafficChecks : public Stimulus {
       patterns = model.passing_pattern >= 0 ? unsigned(model.passing_pattern + 1) : unsigned(chase_p(job.desc));
     job.model_attempts = model.record.attempts;
     job.regular_attempts = uint8_t(model.record.attempts - patterns);
+    job.attempt_bounds = model.attempt_bounds;
+    counts.chase_biased_pass += job.biased && model.passing_pattern >= 0 ? 1 : 0;
     e.record.type = 0;
     e.record.ring_index = index;
     if (model.writes_comb && model.record.status == ST_OK) e.record.flags |= PCP_CPL_FLAG_COMB_WRITTEN;
@@ -424,6 +431,18 @@ class TrafficChecks : public Stimulus {
       if (job.decode) --profiles[job.key].users;
       if (job.comb >= 0) settle_comb(job, c);
       tally(job, c);
+      if (job.pattern_edge) settle_pattern_abort(job, c);
+
+      // a job without COMBINE that is aborted before its write-back begins ends ABORTED
+      if (c.status == ST_OK && job.decode && job.comb < 0 && !job.either_edges.empty()) {
+        const uint64_t loaded = loaded_cycle(job.put_log, job.input, kLlrRead);
+        const uint64_t first = *std::min_element(job.either_edges.begin(), job.either_edges.end());
+        counts.either_timed += loaded != UINT64_MAX ? 1 : 0;
+        if (loaded != UINT64_MAX)
+          check(first + kAbortReach >= loaded + c.cycles,
+                "decode tag %08x: completed OK after an abort at cycle %llu, before its attempts could end (last LLR"
+                " beat at %llu, CYCLES %u)", c.tag, (unsigned long long)first, (unsigned long long)loaded, c.cycles);
+      }
       const char* kind = job.decode ? "decode" : "encode";
       if (c.status == ST_ABORTED) ++counts.aborted_seen;
       if (c.status == ST_OK) {
@@ -451,6 +470,12 @@ class TrafficChecks : public Stimulus {
         check(c.chase == chase, "decode tag %08x: ABORTED with ATTEMPTS %u and CHASE %02x, expected %02x", c.tag,
               c.attempts, c.chase, chase);
         counts.chase_aborted += chase ? 1 : 0;
+
+        // the attempts start after the load, so an aborted combining job ran none
+        if (job.comb >= 0)
+          check(c.list_used == 0 && c.attempts == 0,
+                "decode tag %08x: combining job ABORTED with LIST_USED %u ATTEMPTS %u, after its load had ended", c.tag,
+                c.list_used, c.attempts);
       }
       if (c.status == ST_ABORTED && job.decode && job.abort_strict)
         check(c.cycles == 0 && c.select_cycles == 0,
@@ -498,6 +523,65 @@ class TrafficChecks : public Stimulus {
       if (reach < piece.first + piece.second) return false;
     }
     return true;
+  }
+
+  // cycle of the last beat of the reads that cover the pieces, UINT64_MAX while one is missing
+  uint64_t loaded_cycle(size_t from, const Pieces& pieces, unsigned id) {
+    const auto& log = env.mem.log();
+    read_done.resize(log.size(), 0);
+    if (!delivered(from, pieces, id, env.tb.cycle())) return UINT64_MAX;
+    uint64_t last = 0;
+    for (size_t i = from; i < log.size(); ++i) {
+      const AxiAccess& a = log[i];
+      const uint64_t lo = a.addr & ~uint64_t(15);
+      if (!a.write && a.id == id && overlaps(lo, lo + 16ull * a.beats, pieces) && read_done[i] > 0)
+        last = std::max(last, read_done[i] - 1);
+    }
+    return last;
+  }
+
+  // every input beat of a decode job, the combining buffer's included
+  uint64_t job_loaded(const Job& job) {
+    const uint64_t llr = loaded_cycle(job.put_log, job.input, kLlrRead);
+    if (job.comb < 0 || llr == UINT64_MAX) return llr;
+    return std::max(llr, loaded_cycle(job.put_log, buffers[job.comb].pieces, kCombRead));
+  }
+
+  // cycle of the first burst of the job's result, UINT64_MAX when there is none
+  uint64_t result_written(const Job& job) {
+    const auto& log = env.mem.log();
+    for (size_t i = job.put_log; i < log.size(); ++i) {
+      const AxiAccess& a = log[i];
+      const uint64_t lo = a.addr & ~uint64_t(15);
+      if (a.write && a.id == kResultWrite && overlaps(lo, lo + 16ull * a.beats, job.output)) return a.cycle;
+    }
+    return UINT64_MAX;
+  }
+
+  // Every attempt starts after the last input beat, because the root's first step reads the whole
+  // frame, and takes at least its bound, because the bound charges each step the cycles in which
+  // it issues. The patterns therefore end no earlier than the last beat plus CYCLES, and start no
+  // later than the result's first burst less the bounds of the patterns run.
+  void settle_pattern_abort(const Job& job, const Completion& c) {
+    const uint64_t edge = job.pattern_edge;
+    if (job.comb < 0) {
+      const bool inside = c.status == ST_ABORTED && c.attempts > job.regular_attempts;
+      counts.pattern_aborted += inside ? 1 : 0;
+      note("decode tag %08x: abort aimed at its patterns at cycle %llu, %s with ATTEMPTS %u of %u regular", job.tag,
+           (unsigned long long)edge, status_name(c.status).c_str(), c.attempts, job.regular_attempts);
+      return;
+    }
+    if (c.status != ST_OK || !(c.chase & PCP_CPL_CHASE_RAN)) return;
+    uint64_t patterns = 0;
+    for (size_t a = job.regular_attempts; a < job.attempt_bounds.size(); ++a) patterns += job.attempt_bounds[a];
+    const uint64_t written = result_written(job);
+    const bool started = written != UINT64_MAX && edge + patterns >= written;
+    const bool running = edge + kAbortReach < job.loaded + c.cycles;
+    counts.comb_pattern_aborts += started && running ? 1 : 0;
+    note("decode tag %08x: combining abort aimed at its patterns at cycle %llu, last input beat %llu, CYCLES %u,"
+         " pattern bounds %llu, first result burst %llu: %s", job.tag, (unsigned long long)edge,
+         (unsigned long long)job.loaded, c.cycles, (unsigned long long)patterns, (unsigned long long)written,
+         started && running ? "inside the patterns" : "not shown inside the patterns");
   }
 
   Expect* expect_of(const Job& job) {

@@ -16,6 +16,10 @@ inline bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
 // decode modes of the traffic
 enum class Mode { single, list, adaptive };
 
+// what a decode job's Chase fields and frame aim at: any outcome, a pattern that passes, or a long
+// run of patterns for an abort to land in
+enum class Aim { any, pass, patterns };
+
 // buffers that an injected error response can hit
 enum class Fault {
   none,
@@ -69,9 +73,10 @@ struct Job {
   bool ring_fault = false;
   bool done = false;
   bool lost = false;
-  // attempts of the model's record before its first pattern, and in all
+  // attempts of the model's record before its first pattern, and in all, with their bounds
   uint8_t regular_attempts = 0;
   uint8_t model_attempts = 0;
+  std::vector<uint64_t> attempt_bounds;
   uint64_t put_cycle = 0;
   size_t put_log = 0;
   uint64_t entry = 0;
@@ -100,6 +105,13 @@ struct Job {
   std::vector<std::pair<uint8_t, uint8_t>> pairs;
   std::vector<FaultAbort> fault_aborts;
 
+  // aborts that found the job fetched with its inputs read, which either outcome may follow
+  std::vector<uint64_t> either_edges;
+
+  // an abort aimed at the pattern attempts, and the cycle of the job's last input beat
+  uint64_t pattern_edge = 0;
+  uint64_t loaded = 0;
+
   // the write-back's walk of the combining list fails on one entry, found by its second read
   ListBreak list_break = ListBreak::response;
   unsigned break_resp = 2;
@@ -111,6 +123,7 @@ struct Job {
   // sent frame
   bool noiseless = false;
   bool systematic = false;
+  bool biased = false;
   std::vector<uint8_t> codeword;
   std::vector<uint8_t> payload;
 };
@@ -153,6 +166,8 @@ struct Counts {
   unsigned list[4] = {0, 0, 0, 0}, list_ok[4] = {0, 0, 0, 0}, adaptive = 0, adaptive_ok = 0, retries = 0;
   unsigned crc_failed = 0, noiseless_exact = 0, reencoded = 0;
   unsigned chase[3] = {0, 0, 0}, chase_ran = 0, chase_passed = 0, chase_aborted = 0;
+  unsigned chase_biased = 0, chase_biased_pass = 0, pattern_aims[2] = {0, 0}, pattern_aborted = 0,
+           comb_pattern_aborts = 0, either_timed = 0;
   unsigned comb = 0, comb_deferred = 0, comb_written = 0, comb_undefined = 0, comb_untouched = 0, comb_inits = 0,
            comb_longest = 0;
   unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
@@ -168,6 +183,14 @@ class Stimulus {
 
   unsigned pick(unsigned lo, unsigned hi) { return hi <= lo ? lo : lo + unsigned(rng() % (hi - lo + 1)); }
   bool chance(unsigned percent) { return rng() % 100 < percent; }
+
+  // list sizes of the traffic, and the largest that keeps L·N within the build's N_MAX
+  unsigned list_size_of(Mode mode) { return mode == Mode::single ? 1 : mode == Mode::adaptive ? 8 : 1u << pick(1, 3); }
+
+  unsigned fit_list_size(unsigned list_size, unsigned n) {
+    while (list_size > 1 && (list_size << n) > (1u << build().n_max_log2)) list_size /= 2;
+    return list_size;
+  }
 
   // lengths weighted to short and medium codes
   unsigned pick_n() {
@@ -186,6 +209,13 @@ class Stimulus {
     if (roll < 55) return pick(5, std::min(top, 8u));
     if (roll < 90) return pick(5, std::min(top, 10u));
     return pick(5, top);
+  }
+
+  // lengths of 256 to 2,048 within L·N of N_MAX, where pattern attempts are long enough to aim at
+  unsigned pick_long_n(unsigned list_size) {
+    unsigned top = std::min(11, build().n_max_log2);
+    while (top > 8 && (list_size << top) > (1u << build().n_max_log2)) --top;
+    return pick(8, top);
   }
 
   uint32_t pick_poly(unsigned crc_len) {
@@ -306,13 +336,91 @@ class Stimulus {
     d.crc_init = pick_init(d.crc_len);
   }
 
-  // Chase on a decode job with a CRC, with fewer patterns where attempts are long
-  void add_chase(Descriptor& d, unsigned list_size) {
-    if (d.crc_len == 0 || d.n_log2 > 13 || !chance(30)) return;
-    const unsigned t = pick(1, std::min(6u, unsigned(d.e)));
+  // Chase on a decode job with a CRC, with fewer patterns where attempts are long. A job aimed at
+  // a passing pattern needs two patterns at least, and one aimed at the patterns takes all it may.
+  void add_chase(Descriptor& d, unsigned list_size, Aim aim = Aim::any) {
+    if (d.crc_len == 0 || d.n_log2 > 13 || (aim == Aim::any && !chance(30))) return;
+    const unsigned t = pick(aim == Aim::patterns ? std::min(3u, unsigned(d.e)) : 1, std::min(6u, unsigned(d.e)));
     const bool short_attempts = d.n_log2 <= 8 && list_size <= 2;
     const unsigned most = short_attempts ? 1u << t : std::min(1u << t, d.n_log2 <= 11 ? 8u : 3u);
-    d.flags |= chase_flags(int(t), int(chance(40) ? most : pick(1, most)));
+    const unsigned fewest = aim == Aim::pass ? std::min(2u, most) : 1;
+    const unsigned p = aim == Aim::patterns || chance(40) ? most : pick(fewest, most);
+    d.flags |= chase_flags(int(t), int(p));
+  }
+
+  // the CRC of the payload that the decoder reads from a codeword, against the CRC bits it reads
+  uint32_t crc_syndrome(const std::vector<uint8_t>& codeword, const std::vector<int>& positions, const Descriptor& d) {
+    const size_t payload_len = positions.size() - d.crc_len;
+    std::vector<uint8_t> payload(payload_len);
+    for (size_t j = 0; j < payload_len; ++j) payload[j] = codeword[size_t(positions[j])];
+    uint32_t carried = 0;
+    for (size_t j = payload_len; j < positions.size(); ++j) carried = carried << 1 | codeword[size_t(positions[j])];
+    return crc(payload, d.crc_len, d.crc_poly, d.crc_init) ^ carried;
+  }
+
+  // A codeword whose information bits pass the CRC. On a mask that is not domination contiguous the
+  // encoder does not leave its input in the information bits, so the codeword is corrected by a sum
+  // of random codewords. The syndrome is affine in the codeword, so the sum is found by elimination
+  // on the syndromes of the codewords added.
+  std::vector<uint8_t> crc_codeword(const std::vector<uint8_t>& frozen, const Descriptor& d,
+                                    std::vector<uint8_t> codeword) {
+    const std::vector<int> positions = info_positions(frozen);
+    const uint32_t offset = crc_syndrome(std::vector<uint8_t>(frozen.size(), 0), positions, d);
+    std::vector<std::pair<uint32_t, std::vector<uint8_t>>> basis(32);
+    for (unsigned added = 0; added < 4u * d.crc_len + 32; ++added) {
+      uint32_t target = crc_syndrome(codeword, positions, d);
+      for (int bit = 31; bit >= 0 && target; --bit) {
+        if (!((target >> bit) & 1) || basis[size_t(bit)].first == 0) continue;
+        target ^= basis[size_t(bit)].first;
+        for (size_t i = 0; i < codeword.size(); ++i) codeword[i] ^= basis[size_t(bit)].second[i];
+      }
+      if (target == 0) return codeword;
+
+      std::vector<uint8_t> other = encode_codeword(random_bits(positions.size(), rng), frozen);
+      uint32_t syndrome = crc_syndrome(other, positions, d) ^ offset;
+      for (int bit = 31; bit >= 0 && syndrome; --bit) {
+        if (!((syndrome >> bit) & 1)) continue;
+        if (basis[size_t(bit)].first == 0) {
+          basis[size_t(bit)] = {syndrome, other};
+          break;
+        }
+        syndrome ^= basis[size_t(bit)].first;
+        for (size_t i = 0; i < other.size(); ++i) other[i] ^= basis[size_t(bit)].second[i];
+      }
+    }
+    return codeword;
+  }
+
+  // A frame that fails only where the ranking looks. T transmitted positions get magnitudes below
+  // every other one, so they are q_0 to q_T-1 by the model's ranking, and the signs of the ranked
+  // positions that pattern j inverts are wrong. Pattern j therefore sees every sign right.
+  std::vector<uint8_t> chase_frame(unsigned n, unsigned e, bool puncture, const Descriptor& d,
+                                   const std::vector<uint8_t>& codeword, unsigned j) {
+    const unsigned length = 1u << n;
+    const unsigned first = puncture ? length - e : 0;
+    const unsigned t = unsigned(chase_t(d));
+    const int low = int(pick(4, 20));
+    const unsigned spread = chance(50) ? 4 : 40;
+    std::vector<int8_t> llrs(length);
+    for (unsigned i = 0; i < length; ++i) {
+      const int magnitude = std::min(127, low + 1 + int(pick(0, spread)));
+      llrs[i] = int8_t(codeword[i] ? -magnitude : magnitude);
+    }
+    std::vector<unsigned> kept;
+    for (unsigned i = first; i < first + e; ++i) kept.push_back(i);
+    std::shuffle(kept.begin(), kept.end(), rng);
+    for (unsigned b = 0; b < t; ++b) {
+      const int magnitude = int(pick(unsigned(std::max(1, low - 3)), unsigned(low)));
+      llrs[kept[b]] = int8_t(codeword[kept[b]] ? -magnitude : magnitude);
+    }
+
+    const std::vector<uint8_t> sent = transmitted(llrs, int(e), puncture);
+    const std::vector<int8_t> channel =
+        front_end(std::vector<int8_t>(sent.begin(), sent.end()), int(n), int(e), puncture);
+    const std::vector<int> ranked = chase_rank(channel, int(n), int(e), puncture, int(t));
+    for (unsigned b = 0; b < t; ++b)
+      if ((j >> b) & 1) llrs[size_t(ranked[b])] = int8_t(-llrs[size_t(ranked[b])]);
+    return transmitted(llrs, int(e), puncture);
   }
 
   // K off the mask weight, fields still valid

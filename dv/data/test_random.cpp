@@ -23,6 +23,7 @@ class Traffic : public TrafficChecks {
   uint32_t ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
   bool published[2] = {true, true};
   bool quiet = false;
+  uint64_t last_edge = 0;
 
   // irq_o monitor
   uint64_t last_b0 = 0, last_clear = 0;
@@ -212,7 +213,8 @@ class Traffic : public TrafficChecks {
     return roll < 40 ? Mode::single : roll < 72 ? Mode::list : Mode::adaptive;
   }
 
-  unsigned list_size_of(Mode mode) { return mode == Mode::single ? 1 : mode == Mode::adaptive ? 8 : 1u << pick(1, 3); }
+  // the aimed jobs keep to what the build accepts, so that their patterns run
+  Mode accepted_mode() { return build_accepted().list_en ? pick_mode() : Mode::single; }
 
   size_t result_bytes(const Descriptor& d) {
     return (d.flags & PCP_FLAG_OUT_CODEWORD) ? (1u << d.n_log2) / 8 : (d.k - d.crc_len + 7) / 8;
@@ -307,14 +309,41 @@ class Traffic : public TrafficChecks {
          (unsigned long long)job.break_entry, kinds[int(job.list_break)]);
   }
 
-  void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1) {
-    Mode mode = force_mode >= 0 ? Mode(force_mode) : pick_mode();
+  // Part of the Chase jobs take a frame aimed at a passing pattern. Its pattern passes once the
+  // regular attempts fail, which the model tells with Chase off, so a few frames are tried and the
+  // last one is kept. For a long run of patterns the aim is pattern 2^m - 1, the last one below P
+  // that inverts every ranked position it reaches.
+  std::vector<uint8_t> chase_input(Job& job, const Descriptor& d, const std::vector<uint8_t>& mask, unsigned n,
+                                   unsigned e, bool puncture, const std::vector<uint8_t>& codeword,
+                                   const std::vector<uint8_t>& stored, bool late) {
+    const unsigned p = unsigned(chase_p(d));
+    unsigned top = 1;
+    while (top * 2 <= p) top *= 2;
+    Descriptor plain = d;
+    plain.flags &= uint16_t(~(PCP_FLAG_CHASE_T_MASK | PCP_FLAG_CHASE_P_MASK));
+    const unsigned trials = (d.list_size << n) >= 8192 ? 3 : 6;
+    std::vector<uint8_t> input;
+    for (unsigned trial = 0; trial < trials; ++trial) {
+      const unsigned j = late || chance(50) ? top - 1 : pick(std::max(1u, p / 2), p - 1);
+      input = chase_frame(n, e, puncture, d, codeword, j);
+      if (!(decode_job(plain, 0, mask, input, stored, build_accepted()).record.flags & PCP_CPL_FLAG_CRC_OK)) break;
+    }
+    job.biased = true;
+    ++counts.chase_biased;
+    return input;
+  }
+
+  void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1, Aim aim = Aim::any) {
+    Mode mode = force_mode >= 0 ? Mode(force_mode) : aim == Aim::patterns ? accepted_mode() : pick_mode();
     const unsigned list_size = list_size_of(mode);
-    Code code = make_code(mode == Mode::single ? 0 : pick_list_n(list_size));
+    Code code = make_code(aim == Aim::patterns ? pick_long_n(list_size)
+                          : mode == Mode::single ? 0
+                                                 : pick_list_n(list_size));
+    while (aim == Aim::patterns && mask_weight(code.frozen) < 8) code = make_code(code.n);
     std::pair<uint16_t, uint8_t> key{uint16_t(pick(0, 5)), uint8_t(code.n)};
     if (fault == Fault::mask) key.first = fresh_profile++;
     auto found = profiles.find(key);
-    if (found != profiles.end() && chance(45)) {
+    if (found != profiles.end() && aim != Aim::patterns && chance(45)) {
       code.frozen = found->second.frozen;
       code.e = found->second.e;
       code.puncture = found->second.puncture;
@@ -331,7 +360,7 @@ class Traffic : public TrafficChecks {
     d.k = uint16_t(weight);
     d.profile_id = key.first;
     d.comb_addr = rng();
-    fill_crc(d, weight, mode == Mode::adaptive);
+    fill_crc(d, weight, mode == Mode::adaptive || aim == Aim::patterns);
     if (mode == Mode::adaptive && d.crc_len == 0) mode = Mode::list;
     Job job;
     job.key = key;
@@ -342,18 +371,36 @@ class Traffic : public TrafficChecks {
                        (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                        (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                        (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
-    add_chase(d, list_size);
+    const Aim chase_aim = aim == Aim::any && chance(40) ? Aim::pass : aim;
+    add_chase(d, list_size, chase_aim);
 
+    // a long run of patterns follows a frame aimed at a late pattern, or random bytes
     const std::vector<uint8_t> mask = pack_bits(code.frozen);
-    const std::vector<uint8_t> input = frame(code, d, weight, mode == Mode::single ? 45 : 65, &job);
+    const bool biased = chase_t(d) > 0 && chase_p(d) >= 2 && !job.k_differs &&
+                        validate(d, true, build_accepted()) == ST_OK &&
+                        (chase_aim == Aim::pass || (aim == Aim::patterns && chance(50)));
+    std::vector<uint8_t> input;
+    if (biased) {
+      job.payload = random_bits(weight - d.crc_len, rng);
+      job.codeword = crc_codeword(
+          code.frozen, d, encode_codeword(attach_crc(job.payload, d.crc_len, d.crc_poly, d.crc_init), code.frozen));
+      input = chase_input(job, d, mask, code.n, code.e, code.puncture, job.codeword, {}, aim == Aim::patterns);
+    } else if (aim == Aim::patterns) {
+      input.resize(code.e);
+      for (auto& byte : input) byte = uint8_t(rng());
+    } else {
+      input = frame(code, d, weight, mode == Mode::single ? 45 : 65, &job);
+    }
     put_decode(job, d, mask, input, fault, nullptr);
   }
 
-  // software starts a buffer afresh: a new code and payload, or the same code with new contents
-  void init_buffer(CombBuffer& buffer, unsigned index, bool with_list = false) {
-    if (!buffer.coded || with_list || chance(50)) {
-      buffer.n = chance(85) ? pick_list_n(8) : pick_n();
+  // software starts a buffer afresh with a new code and payload, or the same code with new
+  // contents, and for a job aimed at its patterns with a long code, a CRC, and zeros or random bytes
+  void init_buffer(CombBuffer& buffer, unsigned index, bool with_list = false, bool long_frames = false) {
+    if (!buffer.coded || with_list || long_frames || chance(50)) {
+      buffer.n = long_frames ? pick_long_n(8) : chance(85) ? pick_list_n(8) : pick_n();
       Code code = make_code(buffer.n);
+      while (long_frames && mask_weight(code.frozen) < 8) code = make_code(buffer.n);
       const std::pair<uint16_t, uint8_t> key{uint16_t(kCombProfile + index), uint8_t(buffer.n)};
       auto found = profiles.find(key);
       if (found != profiles.end() && found->second.frozen != code.frozen) change_mask(key);
@@ -369,7 +416,7 @@ class Traffic : public TrafficChecks {
       d.e = uint16_t(code.e);
       d.k = uint16_t(weight);
       d.profile_id = key.first;
-      fill_crc(d, weight, chance(70));
+      fill_crc(d, weight, long_frames || chance(70));
       d.flags = uint16_t(code.puncture ? PCP_FLAG_PUNCTURE : 0);
       buffer.frozen = code.frozen;
       buffer.systematic = code.ordered && code.e == (1u << code.n);
@@ -392,7 +439,7 @@ class Traffic : public TrafficChecks {
     // zeros before a first transmission, an earlier reception, or any bytes
     const size_t length = size_t(1) << buffer.n;
     std::vector<uint8_t> contents(length, 0);
-    const unsigned kind = pick(0, 2);
+    const unsigned kind = long_frames ? (chance(50) ? 0 : 2) : pick(0, 2);
     if (kind == 1) {
       const double rate = double(buffer.desc.k - buffer.desc.crc_len) / buffer.desc.e;
       const std::vector<int8_t> llrs = awgn(buffer.codeword, double(pick(0, 8)) / 2.0 - 1.0, rate, rng());
@@ -412,29 +459,32 @@ class Traffic : public TrafficChecks {
   }
 
   // a retransmission added to a combining buffer; a job with an injected error waits until the
-  // buffer has no job in flight, and no job follows it until its record is in
-  void comb_job_random(Fault fault = Fault::none) {
+  // buffer has no job in flight, and no job follows it until its record is in. A job aimed at its
+  // patterns takes a free buffer afresh and tells whether it was queued.
+  bool comb_job_random(Fault fault = Fault::none, Aim aim = Aim::any) {
     unsigned index = pick(0, kCombBuffers - 1);
+    for (unsigned other = 0; other < kCombBuffers && aim == Aim::patterns; ++other)
+      if (buffers[other].in_flight == 0 && !buffers[other].faulted) index = other;
     const bool list_fault = fault == Fault::comb_list || fault == Fault::comb_writeback_list;
     for (unsigned other = 0; other < kCombBuffers && list_fault; ++other)
       if (buffers[other].in_flight == 0 &&
           (buffers[other].sg || (fault == Fault::comb_writeback_list && buffers[index].in_flight > 0)))
         index = other;
     CombBuffer& buffer = buffers[index];
-    const bool fresh = !buffer.coded || !buffer.defined || chance(12);
+    const bool fresh = !buffer.coded || !buffer.defined || aim == Aim::patterns || chance(12);
     if (buffer.faulted || buffer.in_flight >= 3 || ((fault != Fault::none || fresh) && buffer.in_flight > 0)) {
+      if (aim == Aim::patterns) return false;
       decode_job_random();
-      return;
+      return true;
     }
     if (fresh || (fault == Fault::comb_writeback_list && !buffer.sg))
-      init_buffer(buffer, index, fault == Fault::comb_writeback_list);
+      init_buffer(buffer, index, fault == Fault::comb_writeback_list, aim == Aim::patterns);
     if (fault == Fault::comb_list && !buffer.sg) fault = Fault::comb_read;
 
-    Mode mode = buffer.n <= 12 ? pick_mode() : Mode::single;
+    Mode mode = buffer.n > 12 ? Mode::single : aim == Aim::patterns ? accepted_mode() : pick_mode();
     if (fault == Fault::comb_writeback_list && !build_accepted().list_en) mode = Mode::single;
     if (mode == Mode::adaptive && buffer.desc.crc_len == 0) mode = Mode::list;
-    unsigned list_size = list_size_of(mode);
-    while (list_size > 1 && (list_size << buffer.n) > (1u << build().n_max_log2)) list_size /= 2;
+    const unsigned list_size = fit_list_size(list_size_of(mode), buffer.n);
     if (list_size == 1 && mode != Mode::single) mode = Mode::single;
 
     Descriptor d = buffer.desc;
@@ -444,22 +494,36 @@ class Traffic : public TrafficChecks {
                         (mode == Mode::adaptive ? PCP_FLAG_ADAPTIVE : 0) | (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                         (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                         (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
-    add_chase(d, list_size);
+    const Aim chase_aim = aim == Aim::any && chance(40) ? Aim::pass : aim;
+    add_chase(d, list_size, chase_aim);
     Job job;
     job.mode = mode;
     job.key = {buffer.profile, uint8_t(buffer.n)};
     ++profiles[job.key].users;
     const unsigned weight = d.k;
-    job.k_differs = fault == Fault::none && chance(4) && differing_k(d, weight);
+    job.k_differs = fault == Fault::none && aim == Aim::any && chance(4) && differing_k(d, weight);
     job.payload = buffer.payload;
     job.codeword = buffer.codeword;
     job.systematic = buffer.systematic;
-    const double rate = double(weight - d.crc_len) / d.e;
-    bool clean = false;
-    const std::vector<uint8_t> input =
-        transmission(buffer.codeword, d.e, d.flags & PCP_FLAG_PUNCTURE, rate, 70, &clean);
-    job.noiseless = clean;
-    put_decode(job, d, pack_bits(buffer.frozen), input, fault, &buffer);
+
+    // a frame aimed at a passing pattern needs the stored values known and zero, so that the sums
+    // are the frame's own LLRs
+    const std::vector<uint8_t> mask = pack_bits(buffer.frozen);
+    const bool zeros = buffer.in_flight == 0 &&
+                       std::all_of(buffer.expected.begin(), buffer.expected.end(), [](uint8_t v) { return v == 0; });
+    const bool biased = chase_aim != Aim::any && zeros && chase_t(d) > 0 && chase_p(d) >= 2 && !job.k_differs &&
+                        fault == Fault::none && validate(d, true, build_accepted()) == ST_OK;
+    std::vector<uint8_t> input;
+    if (biased) {
+      input = chase_input(job, d, mask, buffer.n, d.e, d.flags & PCP_FLAG_PUNCTURE,
+                          crc_codeword(buffer.frozen, d, buffer.codeword), buffer.expected, aim == Aim::patterns);
+    } else {
+      const double rate = double(weight - d.crc_len) / d.e;
+      bool clean = false;
+      input = transmission(buffer.codeword, d.e, d.flags & PCP_FLAG_PUNCTURE, rate, 70, &clean);
+      job.noiseless = clean;
+    }
+    put_decode(job, d, mask, input, fault, &buffer);
 
     Job& placed = jobs[order.back()];
     ++buffer.in_flight;
@@ -467,6 +531,7 @@ class Traffic : public TrafficChecks {
     ++buffer.chain;
     ++counts.comb;
     counts.comb_longest = std::max(counts.comb_longest, buffer.chain);
+    return true;
   }
 
   void encode_job_random(unsigned n = 0, bool may_differ = true, Fault fault = Fault::none) {
@@ -763,6 +828,68 @@ class Traffic : public TrafficChecks {
     env.mem.hold_reads(0);
   }
 
+  // An abort aimed at the patterns of a Chase job that has the decoder to itself: at its last input
+  // beat plus the bounds of its regular attempts and part of those of its patterns. A job without
+  // COMBINE must then end ABORTED, and a combining job, whose load has ended, with its own status.
+  void abort_in_patterns(bool combining) {
+    const uint64_t end = env.tb.cycle() + 4000000;
+    lag_until = 0;
+    ring_both();
+    while (!env.dec_expect.empty()) {
+      if (env.tb.cycle() > end) fatal("decode jobs did not complete before an abort aimed at patterns");
+      service(32);
+    }
+    quiet = true;
+    bool queued = true;
+    if (combining)
+      queued = comb_job_random(Fault::none, Aim::patterns);
+    else
+      decode_job_random(false, Fault::none, -1, Aim::patterns);
+    quiet = false;
+    ring_both();
+    if (!queued) return;
+    Job& job = jobs[order.back()];
+    if (job.fields_bad || job.model_attempts <= job.regular_attempts) {
+      note("decode tag %08x: no pattern runs in the model, so no abort is aimed at one", job.tag);
+      return;
+    }
+
+    uint64_t loaded = UINT64_MAX;
+    while ((loaded = job_loaded(job)) == UINT64_MAX) {
+      if (env.tb.cycle() > end) fatal("decode tag %08x did not load its inputs", job.tag);
+      if (job.done) return;
+      service(pick(1, 4));
+    }
+    uint64_t regular = 0, patterns = 0;
+    for (size_t a = 0; a < job.attempt_bounds.size(); ++a)
+      (a < job.regular_attempts ? regular : patterns) += job.attempt_bounds[a];
+    const uint64_t at = loaded + regular + patterns * pick(35, 80) / 100;
+    if (env.tb.cycle() < at) env.tb.step(unsigned(at - env.tb.cycle()));
+    if (job.done) return;
+    job.loaded = loaded;
+    abort_index(true, job.index);
+    job.pattern_edge = last_edge;
+    ++counts.pattern_aims[combining ? 1 : 0];
+  }
+
+  // every stream aims aborts at the patterns of jobs without and with COMBINE until one lands in
+  // each, which a record shows only once the job is over
+  void pattern_aborts(unsigned tries) {
+    for (bool combining : {false, true}) {
+      if (combining && !build_accepted().combine_en) continue;
+      const unsigned& landed = combining ? counts.comb_pattern_aborts : counts.pattern_aborted;
+      const unsigned before = landed;
+      for (unsigned attempt = 0; attempt < tries && landed == before; ++attempt) {
+        abort_in_patterns(combining);
+        const uint64_t end = env.tb.cycle() + 4000000;
+        while (!env.dec_expect.empty()) {
+          if (env.tb.cycle() > end) fatal("decode jobs did not complete after an abort aimed at patterns");
+          service(32);
+        }
+      }
+    }
+  }
+
   // abort at a random time
   void abort_random() {
     const bool decode = chance(60);
@@ -796,6 +923,7 @@ class Traffic : public TrafficChecks {
     const uint16_t cons = uint16_t(env.rd_ring(ring, PCP_RING_CONS));
     env.wr(decode ? PCP_DEC_ABORT : PCP_ENC_ABORT, index);
     const uint64_t edge = std::max(env.axil.aw_cycle(), env.axil.w_cycle()) + 1;
+    last_edge = edge;
     env.tb.step(3);
     ++counts.aborts;
     if (!target) {
@@ -844,12 +972,15 @@ class Traffic : public TrafficChecks {
       }
     }
 
+    // a combining job timed after its load can no longer be aborted
+    const bool after_load = combining && target->loaded && edge >= target->loaded + kWritebackStart;
+
     enum { none, either, strict } effect = none;
     if (!maybe_fetched || target->fields_bad || output_started) {
       effect = none;
     } else if (combining && unresolved) {
       effect = either;
-    } else if (sums_started) {
+    } else if (sums_started || after_load) {
       effect = none;
     } else if (!fetched || target->k_differs) {
       effect = either;
@@ -859,13 +990,14 @@ class Traffic : public TrafficChecks {
                                 : delivered(target->put_log, target->mask, kEncMaskRead, edge + 2);
       if (combining) inputs_read = inputs_read && delivered(from, buffers[target->comb].pieces, kCombRead, edge + 2);
       effect = inputs_read ? either : strict;
+      if (effect == either && decode && !combining) target->either_edges.push_back(edge);
     }
     note("abort %s index %u tag %08x at cycle %llu: cons %u, fetched %d, output started %d, combining %d%s, sums"
          " started %d, effect %d", decode ? "decode" : "encode", index, target->tag, (unsigned long long)edge, cons,
          int(fetched), int(output_started), int(combining), unresolved ? " behind another" : "", int(sums_started),
          int(effect));
     if (effect == none) {
-      if (output_started || sums_started)
+      if (output_started || sums_started || after_load)
         ++counts.abort_late;
       else if (fetched && target->fields_bad)
         ++counts.abort_failed;
@@ -1136,6 +1268,8 @@ class Traffic : public TrafficChecks {
         abort_held(true);
         abort_held(false);
       }
+      if (n == variant.jobs / 6) pattern_aborts(8);
+      if (n == variant.jobs * 5 / 6) pattern_aborts(1);
 
       // one lag until the completion ring is full
       if (n == variant.jobs / 3) {
@@ -1242,6 +1376,10 @@ class Traffic : public TrafficChecks {
       check(counts.chase[1] > 0 && counts.chase[2] > 0, "no Chase job completed OK at L above 1 and in adaptive mode");
     }
     check(counts.chase[0] > 0, "no Chase job at L = 1 completed OK");
+    check(counts.chase_passed > 0, "no Chase pattern passed");
+    check(counts.pattern_aborted > 0, "no abort aimed at the patterns of a job without COMBINE ended it in them");
+    if (accepted.combine_en)
+      check(counts.comb_pattern_aborts > 0, "no abort was shown to land in the patterns of a combining job");
     if (accepted.combine_en) {
       check(counts.comb_written > 0 && counts.comb_deferred > 0 && counts.comb_longest >= 3,
             "no combining buffer took three jobs in sequence with sums written");
@@ -1252,13 +1390,17 @@ class Traffic : public TrafficChecks {
                 " retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record, %u written, %u"
                 " undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u UNSUPPORTED, %u with K off"
                 " the mask; Chase jobs OK %u/%u/%u at L=1, list and adaptive, %u ran patterns, %u passed on one, %u"
-                " ABORTED in them\n",
+                " ABORTED in them; %u frames aimed at a passing pattern, %u passing in the model; aborts aimed at"
+                " patterns %u without and %u with COMBINE, %u ended in them, %u shown inside them with COMBINE; %u OK"
+                " jobs without COMBINE timed against an earlier abort\n",
                 (unsigned long long)variant.seed, counts.decode, counts.list_ok[0], counts.list_ok[1],
                 counts.list_ok[2], counts.list_ok[3], counts.adaptive_ok, counts.retries, counts.crc_failed,
                 counts.encode, counts.comb, counts.comb_deferred, counts.comb_written, counts.comb_undefined,
                 counts.comb_untouched, counts.comb_inits, counts.comb_longest, counts.invalid, counts.unsupported,
                 counts.k_differs, counts.chase[0], counts.chase[1], counts.chase[2], counts.chase_ran,
-                counts.chase_passed, counts.chase_aborted);
+                counts.chase_passed, counts.chase_aborted, counts.chase_biased, counts.chase_biased_pass,
+                counts.pattern_aims[0], counts.pattern_aims[1], counts.pattern_aborted, counts.comb_pattern_aborts,
+                counts.either_timed);
     std::string fault_line;
     for (int kind = 1; kind < int(Fault::kinds); ++kind)
       fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";
