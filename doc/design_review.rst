@@ -8,7 +8,7 @@ transfers, the encoder's overlapped frames and the combining write-back were
 reviewed after they were built, against the requirements and the
 specifications without the RTL (DR-23 to DR-29). The plan of Chase
 post-processing was reviewed in the same way before its design (DR-30 to
-DR-34).
+DR-34), and so was the plan of list sizes of 16 and 32 (DR-35 to DR-37).
 Each finding below was worked as a concrete case and fixed in the plan or the
 design. The last column names the test or run that covers the case, with the
 make target that runs it. A finding whose cover has not run yet says so.
@@ -192,3 +192,18 @@ make target that runs it. A finding whose cover has not run yet says so.
      - medium
      - The sequencer latches the buffer, the pattern enable and j at each attempt's first step and tags every channel read with them, and the override acts only on tagged reads of its own attempt, with an assertion that it never touches the other buffer.
      - ``chase_dr34_back_to_back`` (``test-data``): a Chase job followed by a job of another N that starts as early as the interlock allows, bit-exact to the model. The override proof of ``make formal``.
+   * - DR-35
+     - K = N − 1 at N = 1,024 and L = 32, so the root is an SPC node. Path 0 alone writes its hard decisions into its own slot, and 31 candidate steps make survivors 1 to 31 from origin 0. A copy of only the stages above the leaf would leave survivor k pointing at its own unwritten slot at the root, so the selector would read the previous job's bits. The same holds at the first fork of every list job, and at later forks for the leaf's own storage and its sibling's beta.
+     - high
+     - The copy at the end of each forking leaf moves each survivor's whole pointer row, every stage, from its composed origin.
+     - ``list_l32_leaf_roots`` and ``list_l32_repspc_forks`` (``test-data``): SPC, REP and rate-1 roots at N = 1,024 and L = 32 and at N = 2,048 and L = 16, and REP-SPC nodes that fork in both halves, bit-exact to the model. The list manager's assertion that no row names a slot its attempt has not written, in every simulation. The row copy proof of ``make formal`` at N = 32.
+   * - DR-36
+     - A rate-1 root at N = 1,024 and L = 32 has 31 candidate steps. A record of flipped positions would hold 31 positions of 10 bits, and moving 32 such records through a 32-way choice each step costs about 310,000 two-input multiplexers. Every path's ranked list also stays live through the list phase (about 17 kbit at L = 32), so the sorter is not the only part that grows with L².
+     - medium
+     - A record is a mask over the candidate steps plus the slot whose ranked positions it refers to. The ranked-position table is listed in the path memory as state that grows with L².
+     - ``test-list``: rate-1 and SPC leaves with 31 and 32 candidate steps at L = 32 against the testbench's reference. The cells of the list manager and the node decoders in ``make synth``.
+   * - DR-37
+     - N = 32, K = 1 with u0 the information bit, C = 0, L ≥ 2. The leaf at [0, 1] forks, and the trailing rate-0 leaf [16..31] reverses the metric order. The specification said that a trailing rate-0 metric update is not waited for, so a selector that latched the order at the end of decode would return the wrong path. The RTL already drained the list pipeline before it latched the order, so the fault was in the specification, and at 32 paths the order is a 32-entry ranking.
+     - medium
+     - A list decode ends after the last metric update lands, the selector reads the paths by (metric, path index), and the decoder specification states that the drain cycles are not decode cycles.
+     - ``list_l32_trailing_rate0`` (``test-data``): the case at L = 2, 8 and 32, and ``list_l32_rate_matching``, a shortened (1024, 512) at L = 32, bit-exact to the model. Hand-worked order cases in ``test-model``.

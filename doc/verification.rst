@@ -292,9 +292,15 @@ mismatches with the cycle, the value seen and the value expected.
 Accuracy
 --------
 
-``make accuracy`` runs outside make test (about 11 minutes on an 8-core
-machine for the rows without Chase, and 85 minutes for the Chase rows on a
-shared one; ``ACCURACY_ROWS=plain`` or ``chase`` runs one part). For each code it draws 10,000 frames per Eb/N0 point
+``make accuracy`` runs outside make test. Each row runs in a worker process
+of its own, the longest first, up to ``ACCURACY_JOBS`` at once (the core
+count by default), so the target takes about the time of its longest row.
+It prints each row's run time, the total and the number of workers.
+``ACCURACY_ROWS`` takes ``all`` or a list of ``check``, ``plain`` (L = 1 and
+4), ``chase`` and ``large`` (L = 16 and 32). The ``check`` row tests the
+floating-point list decoder itself: it must match a plain per-frame list
+decoder on a (64, 40) code at every L from 1 to 32, decode noiseless frames
+exactly, and lose fewer frames as L grows. For each code it draws 10,000 frames per Eb/N0 point
 (steps of 0.25 dB), decodes them with the fixed-point model and with a
 floating-point min-sum decoder in NumPy on the same received values, and
 interpolates the Eb/N0 at FER 10⁻² on a logarithmic scale. The requirement
@@ -566,6 +572,45 @@ backpressure on every channel, and reordering and interleaving across IDs.
    * - ``list_out_codeword``
      - ``OUT_CODEWORD`` at L = 2, 4 and 8 and five lengths; the information
        bits of the written codeword re-encode to the same codeword
+   * - ``list_l32_every_n``
+     - every N that L = 16 and L = 32 allow, noiseless and AWGN frames
+   * - ``list_l32_leaf_roots``
+     - SPC (K = N − 1), REP (K = 1) and rate-1 (K = N) roots at N = 1,024 and
+       L = 32 and at N = 2,048 and L = 16, so 31 candidate steps start from a
+       single path
+   * - ``list_l32_repspc_forks``
+     - REP-SPC nodes whose REP and SPC halves both fork, at L = 16 and 32
+   * - ``list_l32_codes``
+     - noisy (2048, 1723) at L = 16 and (1024, 512) and (1024, 860) at
+       L = 32 with an 11-bit CRC
+   * - ``list_l32_rate_matching``
+     - shortened and punctured codes at L = 16 and 32, among them a
+       shortened (1024, 512) at L = 32
+   * - ``list_l32_trailing_rate0``
+     - N = 32, K = 1 with u0 the information bit and no CRC at L = 2, 8
+       and 32, where the trailing rate-0 leaf reverses the metric order
+   * - ``list_l32_tied_metrics``
+     - L = 32 with every LLR saturated, so that every path metric ties
+   * - ``list_l32_wrong_path_passes_crc``
+     - frames found with the model in which a wrong path passes a short CRC
+       ahead of the path sent at L = 32
+   * - ``list_l32_adaptive``
+     - adaptive jobs at Lmax 16 and 32 that pass at L = 1, pass on the retry
+       and fail both attempts
+   * - ``list_l32_chase``
+     - Chase jobs at L = 16 and 32 whose patterns pass and fail
+   * - ``list_l32_abort_sweep``
+     - an L = 32 job aborted at every cycle of a window that spans candidate
+       steps and the row copy, each followed by a waiting job that must be
+       exact
+   * - ``list_l32_back_to_back``
+     - an L = 32 job at N = 1,024 followed by an L = 1 job at N = 32,768
+       with every LLR saturated, and the reverse, the second as early as the
+       interlocks allow
+   * - ``list_l32_validation``
+     - L = 16 at N = 4,096, L = 32 at N = 2,048, list sizes 0, 3 and 64,
+       Lmax 32 without a CRC, and L = 16 and 32 in the build without list
+       decoding
    * - ``adaptive_outcomes``
      - adaptive jobs on (1024, 512) with a 16-bit CRC at Lmax of 2, 4 and 8
        (N of 512 where L·N would exceed N_MAX), with frames found by the
@@ -947,6 +992,27 @@ load has read every entry once. The record must report DMA_ERROR, or
 SG_ERROR for a zero length or an early last flag, with COMB_UNDEFINED, and
 every byte of the buffer must then hold its old value or its sum.
 
+Part of the Chase jobs are aimed at their patterns. For 40 % of them the
+frame is built from the ranking rule: the T ranked positions get the lowest
+magnitudes, and the positions that pattern j forces get wrong signs, so
+pattern j sees every sign right. The model decodes up to six such frames
+with Chase off and keeps the first whose regular attempts fail. The codeword
+sent carries its own CRC even on masks that are not domination contiguous.
+Part of the aborts are timed into the patterns: the decode ring is drained,
+a Chase job with a long code and every pattern it may take runs alone, and
+the abort is written at the last input beat plus the bounds of its regular
+attempts plus 35 to 80 % of the bounds of its patterns. A plain job counts
+as aborted in its patterns when it ends ABORTED with ATTEMPTS above its
+regular attempts. A combining job, which cannot be aborted after its load,
+counts when its record is OK with RAN set and the abort was written inside
+its patterns by those bounds. A stream fails when no pattern passed, when no
+aimed abort ended a plain job in its patterns, or, in builds with
+combining, when no abort was shown inside a combining job's patterns. The
+bounds used are the testbench's reading of the specification (decoding
+starts after the last input beat, and an attempt takes at least its bound),
+and the 64 cycles allowed from a combining job's last read beat to its
+write-back are the testbench's figure.
+
 ``make random-long`` runs the three tests on 16 further suite seeds
 (``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.
 It is not part of make test.
@@ -985,8 +1051,9 @@ suite's run on the default build.
    * - flow
      - N changing between queued jobs
    * - list
-     - an OK decode at L = 2, 4 and 8, CRC_OK set and clear with a CRC at
-       L > 1, a list job ABORTED
+     - an OK decode at L = 2, 4, 8, 16 and 32, CRC_OK set and clear with a
+       CRC at L > 1, a list job ABORTED, an L = 32 job ABORTED, a Chase
+       pattern passing at L = 16 and at L = 32
 
 Performance
 -----------
@@ -1001,6 +1068,14 @@ beside them and reports coded bits per cycle from the spacing of the first
 and last encode records (target 32). The list run queues eight (2048, 1723)
 frames with an 11-bit CRC at L = 4 and reports the worst ratio of ``CYCLES``
 to the list bound (target 1.15).
+
+The long-list run queues (2048, 1723) frames at L = 16 and (1024, 512)
+frames at L = 32, each with an 11-bit CRC, and reports the worst ratio of
+``CYCLES`` to the list bound (target 1.15) and the information throughput at
+333 MHz. The adaptive long-list run decodes 2,000 (1024, 512) frames with the
+11-bit CRC at 2.80 dB, where the L = 1 frame-error rate is 10⁻², as adaptive
+jobs at Lmax = 32 and as plain L = 1 jobs, and reports the average ``CYCLES``
+ratio, which has no target.
 
 The Chase decode run repeats the decode run with an 11-bit CRC, T = 4 and
 P = 16, on eight frames that the model decodes at once, and reports the same

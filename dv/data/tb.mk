@@ -22,7 +22,10 @@ DATA_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLO
 # the layout configuration runs the list tests that fit its L·N of 4,096
 DATA_PNR_BUILD := $(DATA_BUILD)/pnr
 DATA_PNR_TESTS := list_every_n list_leaf_roots list_rate_matching list_tied_metrics list_wrong_path_passes_crc \
-  list_right_child_forks list_back_to_back list_abort_sweep list_out_codeword
+  list_right_child_forks list_back_to_back list_abort_sweep list_out_codeword list_l32_every_n \
+  list_l32_leaf_roots list_l32_repspc_forks list_l32_rate_matching list_l32_trailing_rate0 list_l32_tied_metrics \
+  list_l32_wrong_path_passes_crc list_l32_adaptive list_l32_chase list_l32_abort_sweep list_l32_back_to_back \
+  list_l32_validation
 
 $(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 	@mkdir -p $(@D)
@@ -78,7 +81,8 @@ test-data:
 # the reduced builds run the data tests whose outcome depends on the build, one traffic seed each;
 # the top-level testbench links them into its reduced binaries, so each configuration is built once
 DATA_REDUCED            := nolist nocombine
-DATA_REDUCED_CPP        := $(wildcard dv/data/test_list.cpp dv/data/test_adaptive.cpp dv/data/test_combine.cpp \
+DATA_REDUCED_CPP        := $(wildcard dv/data/test_list.cpp dv/data/test_list32.cpp dv/data/test_adaptive.cpp \
+  dv/data/test_combine.cpp \
   dv/data/test_random.cpp dv/data/test_chase.cpp)
 DATA_REDUCED_nolist     := ^((list|adaptive)_|chase_(pattern_passes|all_patterns_fail|abort_each_pattern|reset)$$)
 DATA_REDUCED_nocombine  := ^(comb_|chase_(combine_out_codeword|ranking)$$)
