@@ -27,8 +27,9 @@ constexpr int kLanes = PCP_LANES;
 constexpr int kNMaxLog2 = PCP_N_MAX_LOG2;
 constexpr int kListNMaxLog2 = 12;
 constexpr int kAlphaW = 8;
-constexpr int kPathW = 3;
-constexpr int kLrb = 8;
+constexpr int kListMax = 32;
+constexpr int kPathW = 5;
+constexpr int kLrb = 32;
 constexpr int kMagW = 7;
 constexpr int kPosW = 12;
 constexpr int kPenW = 19;
@@ -141,10 +142,11 @@ struct Cycle {
   bool closes = false;  // last beat of a path whose result is checked
 };
 
-enum Style : int { kUniform, kSaturated, kSmall, kEqualMag, kChannel, kFewWeak, kZero, kStyles };
+enum Style : int { kUniform, kSaturated, kSmall, kEqualMag, kChannel, kFewWeak, kZero, kUpperWeak, kLateWeak, kStyles };
 
 const char* style_name(int style) {
-  static const char* names[] = {"uniform", "saturated", "small", "equal magnitudes", "channel", "few weak", "zero"};
+  static const char* names[] = {"uniform", "saturated", "small",       "equal magnitudes", "channel",
+                                "few weak", "zero",      "upper weak", "last beat weak"};
   return names[style];
 }
 
@@ -156,13 +158,26 @@ class Bench {
     reset();
   }
 
+  // the layouts above must add up to the widths of the ports that Verilator built
+  bool layouts_match() const {
+    const auto words = [](int bits) { return size_t((bits + 31) / 32) * sizeof(uint32_t); };
+    return sizeof(dut_->res_o) == words(kRes.width) && sizeof(dut_->beat_c3_i) == words(kBeat.width);
+  }
+
   int below(int bound) { return int(rng_() % uint64_t(bound)); }
   int range(int lo, int hi) { return lo + below(hi - lo + 1); }
 
   std::vector<int> alphas(int length, int style) {
     std::vector<int> values(length);
     const int mag = below(128);
-    for (auto& v : values) {
+    // the weak values of the last two styles sit in the upper half of the node, or in the last
+    // beat of each half, so that the running and final merges keep none of the earlier entries
+    const int half = length / 2;
+    const int last_beat = half > kLanes ? half - kLanes : 0;
+    for (int i = 0; i < length; ++i) {
+      int& v = values[size_t(i)];
+      const int weak = range(-6, 6);
+      const int strong = below(2) ? range(40, 127) : -range(40, 127);
       switch (style) {
         case kUniform: v = range(-127, 127); break;
         case kSaturated: v = below(2) ? 127 : -127; break;
@@ -170,6 +185,8 @@ class Bench {
         case kEqualMag: v = below(2) ? mag : -mag; break;
         case kChannel: v = range(-31, 31); break;
         case kFewWeak: v = below(16) ? (below(2) ? range(90, 127) : -range(90, 127)) : range(-6, 6); break;
+        case kUpperWeak: v = i >= half ? weak : strong; break;
+        case kLateWeak: v = (i % std::max(half, 1)) >= last_beat ? weak : strong; break;
         default: v = 0; break;
       }
     }
@@ -228,7 +245,7 @@ class Bench {
       if (kind == 3 && c.op != kOpRepSpc) c.valid = false;
       c.stage = range(1, kListNMaxLog2);
       c.word = below(4);
-      c.path = below(8);
+      c.path = below(kListMax);
       c.first = below(2);
       c.last = below(2);
       for (int j = 0; j < kLanes; ++j) {
@@ -419,8 +436,14 @@ int main(int argc, char** argv) {
 
   Bench bench(seed);
   Suite suite;
+  if (!bench.layouts_match()) {
+    std::printf("nodes: port widths differ from the package layouts the bench assumes\n");
+    std::printf("nodes: 0 passed, 1 failed\n");
+    return 1;
+  }
   const int ops[] = {kOpRate1, kOpSpc, kOpRep, kOpRate0, kOpLeafIf};
-  const int lists[] = {2, 4, 8};
+  const int lists[] = {2, 4, 8, 16, 32};
+  const int list_kinds = int(sizeof(lists) / sizeof(lists[0]));
 
   // every op at every node length and list size, all paths active, each step followed by a gap
   for (int op : ops) {
@@ -442,7 +465,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < steps; ++i) {
       const int op = ops[bench.below(5)];
       const int stage = std::min(max_stage(op), bench.range(min_stage(op), 3));
-      bench.add_step(op, stage, 1 + bench.below(8), bench.below(kStyles), "back to back");
+      bench.add_step(op, stage, 1 + bench.below(kListMax), bench.below(kStyles), "back to back");
     }
     suite.add("short steps back to back", bench.run());
   }
@@ -453,7 +476,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < steps; ++i) {
       const int op = ops[bench.below(5)];
       const int stage = bench.range(min_stage(op), max_stage(op));
-      const int list = lists[bench.below(3)];
+      const int list = lists[bench.below(list_kinds)];
       bench.add_step(op, stage, 1 + bench.below(list), bench.below(kStyles), "random");
       if (bench.below(2)) bench.add_gap(bench.below(6), true);
     }
@@ -466,7 +489,7 @@ int main(int argc, char** argv) {
       for (int op : {kOpRate1, kOpSpc}) {
         if (stage < min_stage(op)) continue;
         for (int style : {kEqualMag, kSmall, kSaturated, kZero}) {
-          bench.add_step(op, stage, 1 + bench.below(8), style, "ties");
+          bench.add_step(op, stage, 1 + bench.below(kListMax), style, "ties");
         }
       }
     }
@@ -481,7 +504,7 @@ int main(int argc, char** argv) {
       if (bench.below(2)) {
         bench.add_l1_step(op, stage);
       } else {
-        bench.add_step(op, stage, 1 + bench.below(8), bench.below(kStyles), "beside L=1");
+        bench.add_step(op, stage, 1 + bench.below(kListMax), bench.below(kStyles), "beside L=1");
       }
       bench.add_gap(bench.below(3), bench.below(2));
     }

@@ -328,6 +328,9 @@ module pcp_node_lrb
               clk_i, rst_ni)
   `PCP_COVER(lrb_multi_beat_c, in_tag.valid && in_tag.last && !in_tag.first, clk_i, rst_ni)
   `PCP_COVER(lrb_back_to_back_c, run_done_q && in_tag.valid && in_tag.first, clk_i, rst_ni)
+  `PCP_COVER(lrb_full_c, run_done_q && 32'(run_stage_q) >= $clog2(GROUP), clk_i, rst_ni)
+  `PCP_COVER(lrb_full_tie_c, run_done_q && merged[GROUP-1].key == merged[GROUP-2].key, clk_i,
+             rst_ni)
 `endif
 
 endmodule
