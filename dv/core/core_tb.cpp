@@ -39,15 +39,18 @@ constexpr int64_t kAbortLatency = 16;
 using pcp::get_bits;
 using pcp::put_bits;
 
-// field offsets of dec_token_t in pcp_pkg, counted from the least significant bit
+// field offsets of dec_token_t in pcp_pkg, counted from the least significant bit; list sizes
+// and path counts are LIST_W bits
+constexpr int kListW = 6;
 struct TokenLayout {
-  int decode_cycles = 32, chase = 64, attempts = 72, list_used = 79, buf_id = 85, buf_valid = 86, prof_count = 87,
-      prof_order = 90, prof_pinned = 98, status = 102;
-  int job = 110;
-  int list_size = job + 272, adaptive = job + 276, chase_t = job + 283, chase_p = job + 286, crc_len = job + 340,
-      n_log2 = job + 377, tag = job + 381, id = job + 429;
-  int paths = job + 432;
-  int width = job + 436;
+  int decode_cycles = 32, chase = 64, attempts = 72, list_used = 79, buf_id = list_used + kListW + 2,
+      buf_valid = buf_id + 1, prof_count = buf_id + 2, prof_order = prof_count + 3, prof_pinned = prof_order + 8,
+      status = prof_pinned + 4;
+  int job = status + 8;
+  int list_size = job + 272, flags = list_size + kListW, adaptive = flags, chase_t = flags + 7, chase_p = flags + 10,
+      crc_len = flags + 64, n_log2 = crc_len + 37, tag = n_log2 + 4, id = tag + 48;
+  int paths = id + 3;
+  int width = paths + kListW;
 };
 constexpr TokenLayout kTok;
 constexpr int kAttemptsW = 7;
@@ -377,7 +380,7 @@ class Bench {
     put_bits(dut_->job_i, kTok.id, 3, job.id);
     put_bits(dut_->job_i, kTok.tag, 32, job.tag);
     put_bits(dut_->job_i, kTok.n_log2, 4, job.n);
-    put_bits(dut_->job_i, kTok.list_size, 4, job.list);
+    put_bits(dut_->job_i, kTok.list_size, kListW, job.list);
     put_bits(dut_->job_i, kTok.adaptive, 1, job.adaptive ? 1 : 0);
     put_bits(dut_->job_i, kTok.crc_len, 5, job.crc_len);
     put_bits(dut_->job_i, kTok.chase_t, 3, job.chase_t);
@@ -406,9 +409,9 @@ class Bench {
 
   bool token_fields(const Job& job, Result& r, int attempts, int list_used, uint32_t chase, int paths) {
     const int got_attempts = int(get_bits(dut_->job_o, kTok.attempts, kAttemptsW));
-    const int got_list_used = int(get_bits(dut_->job_o, kTok.list_used, 4));
+    const int got_list_used = int(get_bits(dut_->job_o, kTok.list_used, kListW));
     const uint32_t got_chase = uint32_t(get_bits(dut_->job_o, kTok.chase, 8));
-    const int got_paths = int(get_bits(dut_->job_o, kTok.paths, 4));
+    const int got_paths = int(get_bits(dut_->job_o, kTok.paths, kListW));
     if (got_attempts == attempts && got_list_used == list_used && got_chase == chase &&
         (paths < 0 || got_paths == paths)) {
       return true;
@@ -801,21 +804,9 @@ void run_set(Bench& bench, Suite& suite, std::vector<Job>& jobs, bool stall_out,
   suite.tally(jobs, results, verbose);
 }
 
-}  // namespace
-
-int main(int argc, char** argv) {
-  Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  bool quick = false;
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
-    if (std::strcmp(argv[i], "+quick") == 0) quick = true;
-  }
-  std::printf("core: lanes %d, n max %d, seed %" PRIu64 "\n", kLanes, 1 << kNMaxLog2, seed);
-
-  Bench bench(seed);
+// single-path decoding and lists of up to 8 paths
+void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
   pcp::Rng& rng = bench.rng();
-  Suite suite;
 
   // dependent f chains down the left spine and g chains down the right spine to length 2
   for (int n = kNMinLog2; n <= kNMaxLog2; ++n) {
@@ -1349,6 +1340,317 @@ int main(int argc, char** argv) {
                 "%" PRIu64 " cycles for %zu frames\n",
                 worst, double(worst) / double(job.table_bound), bench.last_run_cycles(), frames.size());
   }
+}
+
+// lists of 16 and 32 paths, and the list sizes below them where a case needs a comparison
+std::vector<int> long_lists() { return {16, 32}; }
+
+// every aligned block of 8 a REP-SPC node, so that the list forks in both halves of every node
+std::vector<uint8_t> repspc_mask(pcp::Rng& rng, int n, uint32_t random_per_256) {
+  const size_t length = size_t(1) << n;
+  std::vector<uint8_t> frozen(length);
+  for (size_t base = 0; base < length; base += 8) {
+    const bool random = rng.below(256) < random_per_256;
+    for (size_t i = 0; i < 8; ++i) frozen[base + i] = random ? uint8_t(rng.below(2)) : uint8_t((0xE8 >> (7 - i)) & 1);
+  }
+  return frozen;
+}
+
+// N = 32 with u0 the only information bit: the leaf IF at [0, 1] forks, and the penalties of the
+// trailing rate-0 leaves decide the final order. The order right after the fork is worked out
+// here from the f chain and the leaf IF penalties; the final rank 0 has x0 = u0.
+bool dr37_reversed(const std::vector<int8_t>& channel, const std::vector<uint8_t>& rank0) {
+  std::vector<int> alpha(channel.begin(), channel.end());
+  while (alpha.size() > 2) {
+    const size_t half = alpha.size() / 2;
+    std::vector<int> left(half);
+    for (size_t i = 0; i < half; ++i) left[i] = pcp::f_min_sum(alpha[i], alpha[i + half]);
+    alpha = left;
+  }
+  auto penalty = [](int a, int beta) { return (a < 0 ? 1 : 0) != beta ? std::abs(a) : 0; };
+  const int metric0 = penalty(alpha[0], 0) + penalty(alpha[1], 0);
+  const int metric1 = penalty(alpha[0], 1) + penalty(alpha[1], 0);
+  const int first = metric1 < metric0 ? 1 : 0;
+  return rank0[0] != first;
+}
+
+void run_long_lists(Bench& bench, Suite& suite, bool quick) {
+  pcp::Rng& rng = bench.rng();
+
+  // random masks, constructed codes and node blocks at every length the build accepts
+  for (int list : long_lists()) {
+    for (int n = kNMinLog2; n <= list_n_max(list); ++n) {
+      std::vector<Job> jobs;
+      const std::string tail = " n=" + std::to_string(n) + " L=" + std::to_string(list);
+      const int count = quick || n > 8 ? 1 : 2;
+      for (int i = 0; i < count; ++i) {
+        std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+        jobs.push_back(suite.make(rng, "list random " + mask_kind_name(frozen) + tail, n, frozen,
+                                  random_llrs(rng, n, int(rng.below(4))), list));
+        const int k = 1 + int(rng.below((1u << n) - 1));
+        std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+        jobs.push_back(suite.make(rng, "list constructed K=" + std::to_string(k) + tail, n, code,
+                                  noisy_codeword(rng, code, 0.5 * rng.below(8)), list));
+        const int m = 1 + int(rng.below(uint32_t(n - 1)));
+        jobs.push_back(suite.make(rng, "list blocks of 2^" + std::to_string(m) + tail, n, block_mask(rng, n, m),
+                                  random_llrs(rng, n, 1), list));
+      }
+      run_set(bench, suite, jobs, true);
+    }
+  }
+
+  // rate-1, REP and SPC roots at the longest code of each list size: 31 candidate steps at
+  // L = 32, and K = N - 1 at N = 1,024, where every survivor of the root forks from path 0 (DR-35)
+  for (int list : long_lists()) {
+    const int n = list_n_max(list);
+    const size_t length = size_t(1) << n;
+    std::vector<uint8_t> all_info(length, 0), rep(length, 1), spc(length, 0);
+    rep[length - 1] = 0;
+    spc[0] = 1;
+    std::vector<Job> jobs;
+    for (int style = 0; style < 3; ++style) {
+      if (quick && style != 1) continue;
+      const std::string tail = " n=" + std::to_string(n) + " L=" + std::to_string(list) + " llr " + std::to_string(style);
+      jobs.push_back(suite.make(rng, "list root rate-1" + tail, n, all_info, random_llrs(rng, n, style), list));
+      jobs.push_back(suite.make(rng, "list root REP" + tail, n, rep, random_llrs(rng, n, style), list));
+      jobs.push_back(suite.make(rng, "list root SPC" + tail, n, spc, random_llrs(rng, n, style), list));
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // REP, rate-1 and SPC leaves as right children after the list has forked, so that every
+  // survivor reads its origin's leaf storage and sibling beta through its copied row
+  for (int list : long_lists()) {
+    const int top = list_n_max(list);
+    for (int kind : {int(pcp::REC_REP), int(pcp::REC_RATE1), int(pcp::REC_SPC)}) {
+      std::vector<Job> jobs;
+      for (int m = kind == pcp::REC_SPC ? 2 : 1; m < top; ++m) {
+        if (quick && m % 2 == 0) continue;
+        const int low = std::max(kNMinLog2, m + 1);
+        const int n = low + int(rng.below(uint32_t(std::min(top, low + 2) - low + 1)));
+        jobs.push_back(suite.make(rng,
+                                  std::string("right ") + leaf_name(kind) + " of 2^" + std::to_string(m) + " n=" +
+                                      std::to_string(n) + " L=" + std::to_string(list),
+                                  n, right_leaf_mask(rng, n, m, kind), random_llrs(rng, n, 1 + int(rng.below(2))),
+                                  list));
+      }
+      run_set(bench, suite, jobs, false);
+    }
+  }
+
+  // REP-SPC nodes forking in both halves of every node
+  for (int list : long_lists()) {
+    std::vector<Job> jobs;
+    for (int n : {kNMinLog2, kNMinLog2 + 2, list_n_max(list)}) {
+      if (n > list_n_max(list)) continue;
+      const std::string tail = " n=" + std::to_string(n) + " L=" + std::to_string(list);
+      jobs.push_back(suite.make(rng, "REP-SPC everywhere" + tail, n, repspc_mask(rng, n, 0),
+                                random_llrs(rng, n, 1), list));
+      jobs.push_back(suite.make(rng, "REP-SPC mixed" + tail, n, repspc_mask(rng, n, 96),
+                                random_llrs(rng, n, int(rng.below(4))), list));
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // DR-37: the order that the selector reads must follow the trailing rate-0 leaves
+  {
+    const int n = kNMinLog2;
+    std::vector<uint8_t> frozen(size_t(1) << n, 1);
+    frozen[0] = 0;
+    for (int list : {2, 8, 32}) {
+      std::vector<Job> jobs;
+      int reversed = 0, kept = 0;
+      for (int tries = 0; tries < 4000 && (reversed < 3 || kept < 1); ++tries) {
+        Job job = suite.make(rng, "DR-37 n=32 K=1 L=" + std::to_string(list), n, frozen, random_llrs(rng, n, 1), list);
+        const bool flip = dr37_reversed(job.channel, job.ranks.front());
+        if (flip ? reversed >= 3 : kept >= 1) continue;
+        job.name += flip ? " reversed" : " kept";
+        (flip ? reversed : kept) += 1;
+        jobs.push_back(job);
+      }
+      if (reversed == 0) {
+        ++suite.failed;
+        std::printf("  DR-37 L=%d: no frame whose trailing rate-0 leaves reverse the order\n", list);
+      }
+      run_set(bench, suite, jobs, true, true);
+    }
+  }
+
+  // back to back, switching L and N, each L = 16 or 32 job behind one whose codeword reads are
+  // held back, so that its partial-sum writes wait for the release of 32 latched paths
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 10 : 24;
+    const int sizes[] = {1, 2, 4, 8, 16, 32};
+    for (int i = 0; i < count; ++i) {
+      const int list = i % 2 == 1 ? 16 << rng.below(2) : sizes[rng.below(6)];
+      const int top = list == 1 ? std::min(kNMaxLog2, 11) : std::min(list_n_max(list), 10);
+      const int n = kNMinLog2 + int(rng.below(uint32_t(top - kNMinLog2 + 1)));
+      std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+      Job job = suite.make(rng, "long list back to back " + std::to_string(i) + " n=" + std::to_string(n) +
+                                    " L=" + std::to_string(list),
+                           n, frozen, random_llrs(rng, n, int(rng.below(4))), list);
+      job.read_delay = i % 2 == 0 ? 300 + int(rng.below(1500)) : 0;
+      job.solo = false;
+      jobs.push_back(job);
+    }
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
+    suite.tally(jobs, results, false);
+    int held = 0, long_jobs = 0;
+    for (size_t i = 0; i < jobs.size(); ++i) {
+      long_jobs += jobs[i].list >= 16;
+      held += jobs[i].list >= 16 && results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
+    }
+    if (held == 0) {
+      ++suite.failed;
+      std::printf("  long list back to back: no L = 16 or 32 job waited for a codeword release\n");
+    } else {
+      ++suite.passed;
+      std::printf("core: long list back to back: %d of %d jobs at L = 16 or 32 waited for a codeword release\n",
+                  held, long_jobs);
+    }
+  }
+
+  // abort at every cycle of L = 32 jobs, in the candidate steps and row copies of a rate-1 root
+  // with 31 steps and of rate-1 and SPC halves, each followed by a waiting job whose charge is exact
+  {
+    const int n = kNMinLog2;
+    const size_t length = size_t(1) << n;
+    std::vector<uint8_t> halves(length, 0);
+    halves[length / 2] = 1;
+    const std::vector<uint8_t> root(length, 0);
+    int64_t worst = 0;
+    for (int probe_kind = 0; probe_kind < 2; ++probe_kind) {
+      const std::vector<uint8_t>& frozen = probe_kind == 0 ? root : halves;
+      const Job probe = suite.make(rng, "abort probe", n, frozen, random_llrs(rng, n, 1), 32);
+      const int span = int(probe.table_bound) + 4;
+      for (int at = 0; at < span; at += quick ? 3 : 1) {
+        std::vector<Job> jobs;
+        Job job = suite.make(rng, "L=32 abort at " + std::to_string(at) + (probe_kind == 0 ? " root" : " halves"), n,
+                             frozen, random_llrs(rng, n, 1), 32);
+        job.abort_after = at;
+        job.solo = false;
+        jobs.push_back(job);
+        const int list = 1 << rng.below(6);
+        const int after_n = kNMinLog2 + int(rng.below(2));
+        Job after = suite.make(rng, "after L=32 abort at " + std::to_string(at) + " L=" + std::to_string(list),
+                               after_n, random_mask(rng, after_n, 100), random_llrs(rng, after_n, 1), list);
+        jobs.push_back(after);
+        std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, false);
+        suite.tally(jobs, results, false);
+        if (results[0].abort_at >= 0 && results[0].out_at >= 0) {
+          worst = std::max(worst, results[0].out_at - results[0].abort_at);
+        }
+      }
+    }
+    std::printf("core: L=32 abort: worst %" PRId64 " cycles from the abort to the token, limit %" PRId64 "\n", worst,
+                kAbortLatency);
+  }
+
+  // adaptive jobs at Lmax 16 and 32: a retry or a release, alone, and aborts between the
+  // attempts and inside the retry, each followed by a plain job
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 4 : 8;
+    for (int i = 0; i < count; ++i) {
+      const int list = 16 << (i % 2);
+      const int n = kNMinLog2 + int(rng.below(uint32_t(std::min(list_n_max(list), 9) - kNMinLog2 + 1)));
+      const int k = 1 + int(rng.below((1u << n) - 1));
+      const bool retry = i % 4 != 3;
+      std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+      jobs.push_back(suite.make_adaptive(rng,
+                                         std::string("adaptive ") + (retry ? "retry" : "release") + " K=" +
+                                             std::to_string(k) + " n=" + std::to_string(n) + " L=" +
+                                             std::to_string(list),
+                                         n, code, noisy_codeword(rng, code, 1.0 + 0.5 * rng.below(6)), list, retry));
+    }
+    run_set(bench, suite, jobs, true);
+
+    jobs.clear();
+    for (int i = 0; i < 4; ++i) {
+      const int list = 16 << (i % 2);
+      const int n = std::min(8, list_n_max(list));
+      Job job = suite.make_adaptive(rng, "adaptive abort " + std::to_string(i) + " n=" + std::to_string(n) + " L=" +
+                                             std::to_string(list),
+                                    n, random_mask(rng, n, 110), random_llrs(rng, n, 1), list, true);
+      if (i < 2) {
+        job.abort_between = 0;
+      } else {
+        job.abort_in = 1;
+        job.abort_in_after = int(rng.below(uint32_t(job.attempts[1].bound)));
+      }
+      job.solo = false;
+      jobs.push_back(job);
+      int after_list = 1 << rng.below(6);
+      while (after_list > 1 && list_n_max(after_list) < n) after_list /= 2;
+      Job after = suite.make(rng, "after adaptive abort " + std::to_string(i), n, random_mask(rng, n, 128),
+                             random_llrs(rng, n, 0), after_list);
+      after.solo = false;
+      jobs.push_back(after);
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // Chase patterns at the list size of the last regular attempt, L = 16 or 32 or the retry at
+  // Lmax, alone so that decode cycles sum exactly
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 4 : 8;
+    for (int i = 0; i < count; ++i) {
+      const int list = 16 << (i % 2);
+      const int n = kNMinLog2 + int(rng.below(uint32_t(std::min(list_n_max(list), 8) - kNMinLog2 + 1)));
+      const int k = 1 + int(rng.below((1u << n) - 1));
+      const int t = 1 + int(rng.below(kChaseT));
+      const int p = 1 + int(rng.below(std::min(1u << t, 6u)));
+      const int patterns = i % 3 == 0 ? p : int(rng.below(uint32_t(p)));
+      const bool adaptive = i % 2 == 0;
+      const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+      jobs.push_back(suite.make_chase(rng,
+                                      std::string(adaptive ? "chase adaptive" : "chase") + " T=" + std::to_string(t) +
+                                          " P=" + std::to_string(p) + " run " + std::to_string(patterns) +
+                                          " n=" + std::to_string(n) + " L=" + std::to_string(list),
+                                      n, code, noisy_codeword(rng, code, 0.5 * rng.below(5)), list, adaptive, t, p,
+                                      patterns));
+    }
+    run_set(bench, suite, jobs, true);
+  }
+
+  // the decode cycles of the longest lists against the bound, the ratio that the bound implies
+  for (int list : long_lists()) {
+    const int n = list_n_max(list);
+    const int k = (1 << n) * 3 / 4;
+    std::vector<Job> jobs;
+    const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+    jobs.push_back(suite.make(rng, "perf (" + std::to_string(1 << n) + ", " + std::to_string(k) + ") L=" +
+                                       std::to_string(list),
+                              n, code, noisy_codeword(rng, code, 3.0), list));
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, true);
+    suite.tally(jobs, results, false);
+    std::printf("core: perf (%d, %d) L=%d: decode cycles %u, bound %" PRIu64 ", ratio %.4f\n", 1 << n, k, list,
+                results[0].cycles, jobs[0].table_bound, double(results[0].cycles) / double(jobs[0].table_bound));
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  bool quick = false;
+  bool long_only = false;
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+    if (std::strcmp(argv[i], "+quick") == 0) quick = true;
+    if (std::strcmp(argv[i], "+part=long") == 0) long_only = true;
+  }
+  std::printf("core: lanes %d, n max %d, seed %" PRIu64 "%s\n", kLanes, 1 << kNMaxLog2, seed,
+              long_only ? ", lists of 16 and 32 paths only" : "");
+
+  Bench bench(seed);
+  Suite suite;
+
+  if (!long_only) run_released_sizes(bench, suite, quick);
+  run_long_lists(bench, suite, quick);
 
   bench.write_coverage("coverage.dat");
   std::printf("core: %d passed, %d failed\n", suite.passed, suite.failed);

@@ -229,7 +229,8 @@ PCP_TEST(list_l32_trailing_rate0) {
             "DR-37 L=%d: the job model returns %02x, the hand-worked result is u0 = %d", list_size, job.output[0],
             list_size == 1 ? 1 : 0);
     }
-    if (list_size > 1) {
+    // the build without list decoding completes these jobs UNSUPPORTED, and its model decodes no list
+    if (list_size > 1 && build().list_en) {
       const ListResult model = decode_list(front_end(as_llrs(input), 5, 32, false), compile_profile(frozen), 5,
                                            list_size);
       check(model.metrics == std::vector<uint32_t>({10, 13}), "DR-37 L=%d: model metrics %u and %u, expected 10 and 13",

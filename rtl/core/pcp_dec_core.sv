@@ -131,12 +131,14 @@ module pcp_dec_core
     $error("pcp_dec_core needs 4 to 64 lanes and N_MAX of 256 or more");
   end
 
-  function automatic list_log2_t list_log2_of(input logic [3:0] list_size);
+  function automatic list_log2_t list_log2_of(input logic [LIST_W-1:0] list_size);
     unique case (list_size)
-      4'd2:    return list_log2_t'(1);
-      4'd4:    return list_log2_t'(2);
-      4'd8:    return list_log2_t'(3);
-      default: return '0;
+      LIST_W'(2):  return list_log2_t'(1);
+      LIST_W'(4):  return list_log2_t'(2);
+      LIST_W'(8):  return list_log2_t'(3);
+      LIST_W'(16): return list_log2_t'(4);
+      LIST_W'(32): return list_log2_t'(5);
+      default:     return '0;
     endcase
   endfunction
 
@@ -196,7 +198,7 @@ module pcp_dec_core
             job_q <= job_i;
             if (seq_start) begin
               job_q.attempts      <= attempts_t'(1);
-              job_q.list_used     <= 4'd1 << job_list_log2;
+              job_q.list_used     <= LIST_W'(1) << job_list_log2;
               job_q.chase         <= '0;
               job_q.decode_cycles <= '0;
               list_log2_q         <= job_list_log2;
@@ -212,7 +214,7 @@ module pcp_dec_core
         CORE_DECODE: begin
           if (seq_done) begin
             job_q.decode_cycles <= cycles_sum;
-            job_q.paths         <= 4'(active);
+            job_q.paths         <= LIST_W'(active);
             if (seq_aborted) begin
               job_q.status <= ST_ABORTED;
             end
@@ -227,7 +229,7 @@ module pcp_dec_core
         CORE_WAIT: begin
           if (retry_start) begin
             job_q.attempts  <= job_q.attempts + 1'b1;
-            job_q.list_used <= 4'd1 << start_list_log2;
+            job_q.list_used <= LIST_W'(1) << start_list_log2;
             if (decide_tag_i.en) begin
               job_q.chase.ran     <= 1'b1;
               job_q.chase.pattern <= decide_tag_i.j;
@@ -345,11 +347,11 @@ module pcp_dec_core
     assign list_busy   = 1'b0;
     assign active      = active_t'(1);
     assign rec         = '0;
-    assign flip_pos    = '0;
     assign order_valid = 1'b1;
 
     for (genvar p = 0; p < L_MAX; p++) begin : g_path
-      assign order[p] = path_t'(p);
+      assign order[p]    = path_t'(p);
+      assign flip_pos[p] = '0;
       for (genvar s = 0; s < STAGES; s++) begin : g_stage
         assign ptr[p].alpha[s] = path_t'(p);
         assign ptr[p].bl[s]    = path_t'(p);
@@ -497,11 +499,13 @@ module pcp_dec_core
               clk_i, rst_ni)
   `PCP_ASSERT(
     list_size_supported_a,
-    !job_take || !seq_start || !LIST_EN || job_i.job.list_size inside {4'd1, 4'd2, 4'd4, 4'd8},
+    !job_take || !seq_start || !LIST_EN || job_i.job.list_size inside {LIST_W'(1), LIST_W'(2), LIST_W'(4), LIST_W'(8), LIST_W'(16), LIST_W'(32)},
     clk_i, rst_ni)
   `PCP_ASSERT(list_length_supported_a,
               !seq_start || start_list_log2 == '0 || start_n_log2 <= 4'(LIST_N_MAX_LOG2), clk_i,
               rst_ni)
+  `PCP_ASSERT(list_paths_fit_a,
+              !seq_start || 32'(start_n_log2) + 32'(start_list_log2) <= N_MAX_LOG2, clk_i, rst_ni)
   `PCP_ASSERT(beats_quiet_after_done_a, seq_busy || !beat_in_flight, clk_i, rst_ni)
   `PCP_ASSERT(list_idle_at_start_a, !seq_start || !list_busy, clk_i, rst_ni)
   `PCP_ASSERT(paths_within_list_a, !seq_done || 32'(active) <= (32'd1 << list_log2_q), clk_i,
@@ -540,5 +544,13 @@ module pcp_dec_core
   `PCP_COVER(abort_in_list_c, seq_abort && list_busy, clk_i, rst_ni)
   `PCP_COVER(list_job_done_c, seq_done && !seq_aborted && list_log2_q == list_log2_t'(3), clk_i,
              rst_ni)
+  `PCP_COVER(list_16_job_done_c, seq_done && !seq_aborted && list_log2_q == list_log2_t'(4), clk_i,
+             rst_ni)
+  `PCP_COVER(list_32_job_done_c, seq_done && !seq_aborted && list_log2_q == list_log2_t'(5), clk_i,
+             rst_ni)
+  `PCP_COVER(retry_at_32_c, retry_start && !decide_tag_i.en && start_list_log2 == list_log2_t'(5),
+             clk_i, rst_ni)
+  `PCP_COVER(pattern_at_32_c, retry_start && decide_tag_i.en && start_list_log2 == list_log2_t'(5),
+             clk_i, rst_ni)
 
 endmodule
