@@ -28,9 +28,10 @@ namespace {
 
 // field widths of pcp_core_pkg at the build's N_MAX
 constexpr int kStages = PCP_N_MAX_LOG2;
-constexpr int kListMax = 8;
-constexpr int kLrbMax = 8;
-constexpr int kPathW = 3;
+constexpr int kListMax = 32;
+constexpr int kLrbMax = 32;
+constexpr int kPathW = 5;
+constexpr int kActiveW = kPathW + 1;
 constexpr int kStageW = 4;
 constexpr int kOpW = 3;
 constexpr int kPenW = 7 + 12;
@@ -38,12 +39,22 @@ constexpr int kMagW = 7;
 constexpr int kPosW = 12;
 constexpr int kLrbW = kPosW + kMagW;
 constexpr int kRowW = 3 * kStages * kPathW;
-constexpr int kRecW = 1 + kLrbMax;
-constexpr int kResLat = pcp::RES_LAT;
-constexpr int kCand = pcp::CAND_CYCLES;
+constexpr int kRecW = 1 + kPathW + kLrbMax;
+constexpr int kResLat = 12;
+constexpr uint32_t kMetricMax = 65535;
 // cycles after the last node result by which order_o must be valid
 constexpr uint64_t kOrderSettle = 2;
 constexpr uint64_t kPenMax = (uint64_t(1) << kPenW) - 1;
+
+// a candidate step and the row copy after the last one, by list size
+int cand_cycles(int list_size) { return list_size > 8 ? 6 : 4; }
+int copy_cycles(int list_size) { return list_size > 8 ? 4 : 0; }
+
+int log2_of(int value) {
+  int n = 0;
+  while ((1 << n) < value) ++n;
+  return n;
+}
 
 enum Op { OP_F = 0, OP_G = 1, OP_RATE1 = 2, OP_REP = 3, OP_SPC = 4, OP_REPSPC = 5, OP_LEAF_IF = 6, OP_RATE0 = 7 };
 
@@ -55,10 +66,48 @@ const char* op_name(int op) {
 bool forks(int op) { return op == OP_REP || op == OP_RATE1 || op == OP_SPC || op == OP_LEAF_IF; }
 bool has_result(int op) { return forks(op) || op == OP_RATE0; }
 
+// candidate steps of a list phase
 int phase_steps(int op, int stage, int list_size) {
-  const int kind = op == OP_RATE1 ? pcp::REC_RATE1 : op == OP_SPC ? pcp::REC_SPC : op == OP_REP ? pcp::REC_REP
-                                                                                                  : pcp::REC_LEAF_IF;
-  return pcp::list_steps(kind, 1 << stage, list_size);
+  const int length = 1 << stage;
+  switch (op) {
+    case OP_RATE1:
+      return std::min(list_size - 1, length);
+    case OP_SPC:
+      return std::min(list_size, length) - 1;
+    default:
+      return 1;
+  }
+}
+
+uint32_t metric_add(uint32_t metric, uint64_t penalty) {
+  return uint32_t(std::min<uint64_t>(kMetricMax, uint64_t(metric) + penalty));
+}
+
+// an SPC step inverts q_t and q_0, so q_0 gives back its magnitude when it is already inverted
+uint32_t spc_penalty(int magnitude, int weakest, bool weakest_inverted) {
+  return uint32_t(weakest_inverted ? magnitude - weakest : magnitude + weakest);
+}
+
+// candidates 2p + b ordered by (metric, index); the min(L, 2A) lowest, in that order
+std::vector<int> survivors_of(const std::vector<uint32_t>& metric0, const std::vector<uint32_t>& metric1,
+                              int list_size) {
+  std::vector<std::pair<uint32_t, int>> keys;
+  for (size_t p = 0; p < metric0.size(); ++p) {
+    keys.emplace_back(metric0[p], int(2 * p));
+    keys.emplace_back(metric1[p], int(2 * p + 1));
+  }
+  std::sort(keys.begin(), keys.end());
+  std::vector<int> kept;
+  for (size_t i = 0; i < keys.size() && int(i) < list_size; ++i) kept.push_back(keys[i].second);
+  return kept;
+}
+
+// paths by (metric, path index)
+std::vector<int> ranked_paths(const std::vector<uint32_t>& metrics) {
+  std::vector<int> order(metrics.size());
+  for (size_t p = 0; p < order.size(); ++p) order[p] = int(p);
+  std::stable_sort(order.begin(), order.end(), [&](int a, int b) { return metrics[a] < metrics[b]; });
+  return order;
 }
 
 using pcp::get_bits;
@@ -91,7 +140,7 @@ bool same_row(const Row& a, const Row& b) {
   return true;
 }
 
-// the list manager as its unit contract states it
+// the list manager as its unit contract states it: every step moves whole histories, rows included
 class Contract {
  public:
   int list_size = 2;
@@ -99,7 +148,9 @@ class Contract {
   uint32_t metric[kListMax] = {};
   Row rows[kListMax];
   uint8_t value[kListMax] = {};
-  uint8_t flips[kListMax] = {};
+  uint32_t flips[kListMax] = {};
+  int src[kListMax] = {};
+  bool src_known = false;
   Lrb lrb[kListMax][kLrbMax];
   bool parity[kListMax] = {};
   bool lrb_known[kListMax] = {};
@@ -109,10 +160,12 @@ class Contract {
   void start(int size) {
     list_size = size;
     active = 1;
+    src_known = false;
     for (int p = 0; p < kListMax; ++p) {
       metric[p] = 0;
       value[p] = 0;
       flips[p] = 0;
+      src[p] = 0;
       lrb_known[p] = false;
       for (int s = 0; s < kStages; ++s) rows[p].alpha[s] = rows[p].bl[s] = rows[p].br[s] = p;
     }
@@ -144,7 +197,7 @@ class Contract {
   void result(const Result& res) {
     switch (res.op) {
       case OP_RATE0:
-        metric[res.path] = pcp::metric_add(metric[res.path], res.pen0);
+        metric[res.path] = metric_add(metric[res.path], res.pen0);
         break;
       case OP_REP:
       case OP_LEAF_IF:
@@ -164,21 +217,27 @@ class Contract {
 
   // the first `steps` candidate steps of a list phase
   void phase(int op, int stage, int steps) {
-    for (int p = 0; p < kListMax; ++p) value[p] = flips[p] = 0;
+    if (steps == 0) return;
+    for (int p = 0; p < kListMax; ++p) {
+      value[p] = 0;
+      flips[p] = 0;
+    }
+    // the ranked positions of a path are those of the slot that ran its node step
+    for (int p = 0; p < active; ++p) src[p] = rows[p].br[stage - 1];
+    src_known = op == OP_RATE1 || op == OP_SPC;
     std::vector<uint32_t> metric0, metric1;
     if (op == OP_REP || op == OP_LEAF_IF) {
       for (int p = 0; p < active; ++p) {
-        metric0.push_back(pcp::metric_add(metric[p], pen0[p]));
-        metric1.push_back(pcp::metric_add(metric[p], pen1[p]));
+        metric0.push_back(metric_add(metric[p], pen0[p]));
+        metric1.push_back(metric_add(metric[p], pen1[p]));
       }
       for (int i : survive(metric0, metric1)) value[i] = 1;
       return;
     }
     if (op == OP_SPC) {
       for (int p = 0; p < active; ++p) {
-        const int slot = rows[p].br[stage - 1];
-        if (parity[slot]) {
-          metric[p] = pcp::metric_add(metric[p], lrb[slot][0].mag);
+        if (parity[src[p]]) {
+          metric[p] = metric_add(metric[p], lrb[src[p]][0].mag);
           flips[p] |= 1;
         }
       }
@@ -188,36 +247,36 @@ class Contract {
       metric0.clear();
       metric1.clear();
       for (int p = 0; p < active; ++p) {
-        const int slot = rows[p].br[stage - 1];
-        const uint32_t added = op == OP_RATE1 ? uint32_t(lrb[slot][t].mag)
-                                              : pcp::spc_step_penalty(lrb[slot][t].mag, lrb[slot][0].mag, flips[p] & 1);
+        const Lrb* ranked = lrb[src[p]];
+        const uint32_t added =
+            op == OP_RATE1 ? uint32_t(ranked[t].mag) : spc_penalty(ranked[t].mag, ranked[0].mag, flips[p] & 1);
         metric0.push_back(metric[p]);
-        metric1.push_back(pcp::metric_add(metric[p], added));
+        metric1.push_back(metric_add(metric[p], added));
       }
       for (int i : survive(metric0, metric1)) {
-        flips[i] |= uint8_t(1u << t);
+        flips[i] |= 1u << t;
         if (op == OP_SPC) flips[i] ^= 1;
       }
     }
   }
 
-  std::vector<int> order() const {
-    return pcp::rank_paths(std::vector<uint32_t>(metric, metric + active));
-  }
+  std::vector<int> order() const { return ranked_paths(std::vector<uint32_t>(metric, metric + active)); }
 
  private:
   // returns the survivors that took b = 1
   std::vector<int> survive(const std::vector<uint32_t>& metric0, const std::vector<uint32_t>& metric1) {
-    const std::vector<int> survivors = pcp::list_survivors(metric0, metric1, list_size);
+    const std::vector<int> survivors = survivors_of(metric0, metric1, list_size);
     Row next_rows[kListMax];
-    uint8_t next_value[kListMax], next_flips[kListMax];
-    uint32_t next_metric[kListMax];
+    uint8_t next_value[kListMax];
+    uint32_t next_flips[kListMax], next_metric[kListMax];
+    int next_src[kListMax];
     std::vector<int> taken;
     for (size_t i = 0; i < survivors.size(); ++i) {
       const int p = survivors[i] >> 1;
       next_rows[i] = rows[p];
       next_value[i] = value[p];
       next_flips[i] = flips[p];
+      next_src[i] = src[p];
       next_metric[i] = (survivors[i] & 1) ? metric1[p] : metric0[p];
       if (survivors[i] & 1) taken.push_back(int(i));
     }
@@ -226,6 +285,7 @@ class Contract {
       rows[i] = next_rows[i];
       value[i] = next_value[i];
       flips[i] = next_flips[i];
+      src[i] = next_src[i];
       metric[i] = next_metric[i];
     }
     return taken;
@@ -238,6 +298,7 @@ struct Step {
 };
 
 enum PenMode { PEN_SMALL, PEN_ZERO, PEN_SATURATED, PEN_WIDE, PEN_MIXED };
+enum AbortAt { ABORT_WAIT, ABORT_STEP, ABORT_COPY };
 
 struct Job {
   std::string name;
@@ -245,8 +306,10 @@ struct Job {
   std::vector<Step> steps;
   PenMode pens = PEN_SMALL;
   int max_beats = 1;
-  // abort in candidate step abort_step of list phase abort_phase, abort_offset cycles into the step
+  // abort in list phase abort_phase, abort_offset cycles into its wait, into candidate step
+  // abort_step, or into the row copy
   int abort_phase = -1;
+  AbortAt abort_at = ABORT_STEP;
   int abort_step = 0;
   int abort_offset = 0;
 };
@@ -283,8 +346,11 @@ class Bench {
     // start
     clear_inputs();
     dut_->start_i = 1;
-    dut_->list_log2_i = job.list_size == 2 ? 1 : job.list_size == 4 ? 2 : 3;
+    dut_->list_log2_i = log2_of(job.list_size);
     model_.start(job.list_size);
+    rows_known_ = true;
+    const int cand = cand_cycles(job.list_size);
+    const int copy = copy_cycles(job.list_size);
     cycle_step();
 
     size_t step = 0;
@@ -314,14 +380,28 @@ class Bench {
           if (path == active - 1 && forks(current.op)) {
             const int total = phase_steps(current.op, current.stage, job.list_size);
             int run_steps = total;
+            busy_to_ = cycle_ + kResLat + uint64_t(cand) * total + copy;
             if (phases == job.abort_phase) {
-              run_steps = std::min(total, job.abort_step + 1);
-              abort_at_ = cycle_ + kResLat + 1 + uint64_t(kCand) * (run_steps - 1) + job.abort_offset;
+              // a step that has begun ends with its write, while the wait and the copy stop at once
+              const uint64_t steps_at = cycle_ + kResLat + 1;
+              if (job.abort_at == ABORT_WAIT) {
+                run_steps = 0;
+                abort_at_ = cycle_ + 1 + job.abort_offset;
+                busy_to_ = abort_at_;
+              } else if (job.abort_at == ABORT_STEP) {
+                run_steps = std::min(total, job.abort_step + 1);
+                abort_at_ = steps_at + uint64_t(cand) * (run_steps - 1) + job.abort_offset;
+                busy_to_ = steps_at + uint64_t(cand) * run_steps - 1;
+              } else {
+                abort_at_ = steps_at + uint64_t(cand) * total + job.abort_offset;
+                busy_to_ = abort_at_;
+              }
               aborted = true;
+              // the rows of a long list are copied only by a copy that runs to its end
+              if (copy != 0) rows_known_ = false;
             }
             put_cmd(current.op, current.stage);
             busy_from_ = cycle_ + 1;
-            busy_to_ = cycle_ + kResLat + uint64_t(kCand) * run_steps;
             phase_at_ = cycle_ + kResLat;
             phase_op_ = current.op;
             phase_stage_ = current.stage;
@@ -355,7 +435,7 @@ class Bench {
       if (due != pending_.end()) {
         put_result(due->second);
         last_result_ = cycle_;
-        if (!(aborted && cycle_ > abort_at_)) deferred_results_.push_back(due->second);
+        if (!(aborted && cycle_ >= abort_at_)) deferred_results_.push_back(due->second);
         pending_.erase(due);
       }
       cycle_step();
@@ -448,7 +528,7 @@ class Bench {
     put_bits(dut_->cmd_i, kStageW + kOpW, 1, 1);
   }
 
-  // node_res_t fields from the top are valid, path, op, pen0, pen1, parity and lrb[7..0]
+  // node_res_t fields from the top are valid, path, op, pen0, pen1, parity and lrb[31..0]
   void put_result(const Result& res) {
     int lsb = 0;
     for (int t = 0; t < kLrbMax; ++t) {
@@ -466,9 +546,9 @@ class Bench {
 
   void check_state(bool final) {
     ++counts_.states;
-    const int active = int(get_bits(dut_->active_o, 0, kPathW + 1));
+    const int active = int(get_bits(dut_->active_o, 0, kActiveW));
     if (active != model_.active) fail("active_o %d, expected %d", active, model_.active);
-    for (int p = 0; p < model_.active; ++p) {
+    for (int p = 0; p < model_.active && rows_known_; ++p) {
       Row row;
       for (int s = 0; s < kStages; ++s) {
         row.br[s] = int(get_bits(dut_->ptr_o, p * kRowW + s * kPathW, kPathW));
@@ -478,25 +558,32 @@ class Bench {
       if (!same_row(row, model_.rows[p])) {
         std::string seen, expected;
         for (int s = kStages - 1; s >= 0; --s) {
-          seen += std::to_string(row.alpha[s]) + std::to_string(row.bl[s]) + std::to_string(row.br[s]) + " ";
-          expected += std::to_string(model_.rows[p].alpha[s]) + std::to_string(model_.rows[p].bl[s]) +
+          seen += std::to_string(row.alpha[s]) + "/" + std::to_string(row.bl[s]) + "/" + std::to_string(row.br[s]) + " ";
+          expected += std::to_string(model_.rows[p].alpha[s]) + "/" + std::to_string(model_.rows[p].bl[s]) + "/" +
                       std::to_string(model_.rows[p].br[s]) + " ";
         }
-        fail("row %d (alpha bl br by stage from the top) %s, expected %s", p, seen.c_str(), expected.c_str());
+        fail("row %d (alpha/bl/br by stage from the top) %s, expected %s", p, seen.c_str(), expected.c_str());
       }
-      const int flips = int(get_bits(dut_->rec_o, p * kRecW, kLrbMax));
-      const int value = int(get_bits(dut_->rec_o, p * kRecW + kLrbMax, 1));
+    }
+    for (int p = 0; p < model_.active; ++p) {
+      const uint32_t flips = uint32_t(get_bits(dut_->rec_o, p * kRecW, kLrbMax));
+      const int src = int(get_bits(dut_->rec_o, p * kRecW + kLrbMax, kPathW));
+      const int value = int(get_bits(dut_->rec_o, p * kRecW + kLrbMax + kPathW, 1));
       if (flips != model_.flips[p] || value != model_.value[p]) {
-        fail("record %d value %d flips %02x, expected value %d flips %02x", p, value, flips, model_.value[p],
+        fail("record %d value %d flips %08x, expected value %d flips %08x", p, value, flips, model_.value[p],
              model_.flips[p]);
       }
+      if (model_.src_known && src != model_.src[p]) fail("record %d src %d, expected %d", p, src, model_.src[p]);
     }
     for (int slot = 0; slot < kListMax; ++slot) {
       if (!model_.lrb_known[slot]) continue;
       ++counts_.flip_slots;
       for (int t = 0; t < kLrbMax; ++t) {
         const int pos = int(get_bits(dut_->flip_pos_o, (slot * kLrbMax + t) * kPosW, kPosW));
-        if (pos != model_.lrb[slot][t].pos) fail("flip_pos[%d][%d] %d, expected %d", slot, t, pos, model_.lrb[slot][t].pos);
+        if (pos != model_.lrb[slot][t].pos) {
+          fail("flip_pos[%d][%d] %d, expected %d", slot, t, pos, model_.lrb[slot][t].pos);
+          break;
+        }
       }
     }
     const bool order_valid = dut_->order_valid_o;
@@ -566,6 +653,7 @@ class Bench {
   uint64_t abort_at_ = 0;
   uint64_t last_result_ = 0;
   bool abort_level_ = false;
+  bool rows_known_ = true;
   int phase_op_ = 0;
   int phase_stage_ = 0;
   int phase_run_ = 0;
@@ -644,15 +732,22 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   pcp::Rng& rng = bench.rng();
   std::vector<Job> jobs;
-  const int sizes[] = {2, 4, 8};
+  const int sizes[] = {2, 4, 8, 16, 32};
+
+  // a single path issues steps and takes rate-0 results, with no list phase
+  jobs.push_back(make_job("no fork L=1", 1,
+                          {{OP_F, 5}, {OP_F, 4}, {OP_RATE0, 3}, {OP_G, 4}, {OP_RATE0, 3}, {OP_G, 5}, {OP_RATE0, 4}},
+                          PEN_WIDE, 2));
 
   // every leaf kind at the root and below, with A growing to L
   for (int list_size : sizes) {
     const std::string tag = " L=" + std::to_string(list_size);
-    jobs.push_back(make_job("REP chain" + tag, list_size, {{OP_REP, 5}, {OP_REP, 3}, {OP_REP, 2}, {OP_REP, 1}},
-                            PEN_SMALL, 1));
+    jobs.push_back(make_job("REP chain" + tag, list_size,
+                            {{OP_REP, 5}, {OP_REP, 3}, {OP_REP, 2}, {OP_REP, 1}, {OP_REP, 2}, {OP_REP, 4}}, PEN_SMALL,
+                            1));
     jobs.push_back(make_job("leaf IF chain" + tag, list_size,
-                            {{OP_LEAF_IF, 1}, {OP_G, 2}, {OP_LEAF_IF, 1}, {OP_G, 2}, {OP_LEAF_IF, 1}, {OP_LEAF_IF, 1}},
+                            {{OP_LEAF_IF, 1}, {OP_G, 2}, {OP_LEAF_IF, 1}, {OP_G, 2}, {OP_LEAF_IF, 1}, {OP_LEAF_IF, 1},
+                             {OP_LEAF_IF, 1}, {OP_LEAF_IF, 1}},
                             PEN_SMALL, 1));
     for (int stage : {1, 2, 3, 5, 8}) {
       jobs.push_back(make_job("rate-1 of 2^" + std::to_string(stage) + tag, list_size,
@@ -663,16 +758,36 @@ int main(int argc, char** argv) {
       }
     }
     jobs.push_back(make_job("rate-0 between forks" + tag, list_size,
-                            {{OP_REP, 3}, {OP_RATE0, 4}, {OP_RATE0, 2}, {OP_REP, 3}, {OP_RATE0, 6}},
-                            PEN_WIDE, 3));
+                            {{OP_REP, 3}, {OP_RATE0, 4}, {OP_RATE0, 2}, {OP_REP, 3}, {OP_RATE0, 6}}, PEN_WIDE, 3));
+  }
+
+  // a forking root: path 0 alone runs the node step, and every survivor takes its whole row
+  for (int list_size : {16, 32}) {
+    const std::string tag = " L=" + std::to_string(list_size);
+    const int root = list_size == 32 ? 10 : 11;
+    if (root > kStages) continue;
+    const std::string size = " N=" + std::to_string(1 << root);
+    jobs.push_back(make_job("SPC root" + size + tag, list_size, {{OP_SPC, root}}, PEN_SMALL, 1));
+    jobs.push_back(make_job("rate-1 root" + size + tag, list_size, {{OP_RATE1, root}}, PEN_SMALL, 1));
+    jobs.push_back(make_job("REP root then SPC" + tag, list_size, {{OP_REP, 5}, {OP_SPC, 5}, {OP_RATE1, 5}}, PEN_SMALL, 1));
+  }
+
+  // a trailing rate-0 leaf that reorders the paths after the only fork (K = 1, u_0 free)
+  for (int list_size : {2, 16, 32}) {
+    std::vector<uint8_t> frozen(32, 1);
+    frozen[0] = 0;
+    jobs.push_back(make_job("trailing rate-0 N=32 K=1 L=" + std::to_string(list_size), list_size, tree_steps(frozen),
+                            PEN_WIDE, 1));
   }
 
   // sorter ties: every metric equal, and every metric saturated
-  for (PenMode mode : {PEN_ZERO, PEN_SATURATED}) {
-    const std::string tag = mode == PEN_ZERO ? " tied" : " saturated";
-    jobs.push_back(make_job("REP and rate-1 L=8" + tag, 8,
-                            {{OP_REP, 4}, {OP_RATE1, 4}, {OP_RATE0, 3}, {OP_SPC, 4}, {OP_LEAF_IF, 1}}, mode, 1));
-    jobs.push_back(make_job("mask n=7 L=8" + tag, 8, tree_steps(random_mask(rng, 7)), mode, 2));
+  for (int list_size : {8, 16, 32}) {
+    for (PenMode mode : {PEN_ZERO, PEN_SATURATED}) {
+      const std::string tag = std::string(mode == PEN_ZERO ? " tied" : " saturated") + " L=" + std::to_string(list_size);
+      jobs.push_back(make_job("REP and rate-1" + tag, list_size,
+                              {{OP_REP, 4}, {OP_RATE1, 6}, {OP_RATE0, 3}, {OP_SPC, 6}, {OP_LEAF_IF, 1}}, mode, 1));
+      jobs.push_back(make_job("mask n=7" + tag, list_size, tree_steps(random_mask(rng, 7)), mode, 2));
+    }
   }
 
   // back-to-back list phases of one beat per path
@@ -687,31 +802,68 @@ int main(int argc, char** argv) {
     jobs.push_back(make_job("back-to-back phases L=" + std::to_string(list_size), list_size, steps, PEN_MIXED, 1));
   }
 
-  // abort in every candidate step of a rate-1 phase at L = 8, and in a REP phase
+  // aborts as released: in every candidate step of a rate-1 phase at L = 8, and in a REP phase
   for (int step = 0; step < 7; ++step) {
-    Job job = make_job("abort in rate-1 step " + std::to_string(step), 8, {{OP_REP, 2}, {OP_RATE1, 6}, {OP_REP, 3}},
-                       PEN_SMALL, 1);
+    Job job = make_job("abort in rate-1 step " + std::to_string(step) + " L=8", 8,
+                       {{OP_REP, 2}, {OP_RATE1, 6}, {OP_REP, 3}}, PEN_SMALL, 1);
     job.abort_phase = 1;
     job.abort_step = step;
-    job.abort_offset = int(rng.below(kCand));
+    job.abort_offset = int(rng.below(cand_cycles(8)));
     jobs.push_back(job);
   }
-  for (int offset = 0; offset < kCand; ++offset) {
-    Job job = make_job("abort in a REP step, cycle " + std::to_string(offset), 4, {{OP_REP, 2}, {OP_REP, 3}},
+  for (int offset = 0; offset < cand_cycles(4); ++offset) {
+    Job job = make_job("abort in a REP step, cycle " + std::to_string(offset) + " L=4", 4, {{OP_REP, 2}, {OP_REP, 3}},
                        PEN_SMALL, 1);
     job.abort_phase = 1;
     job.abort_offset = offset;
     jobs.push_back(job);
   }
 
-  // compiled schedules of random masks
-  const int masks = quick ? 12 : 48;
+  // aborts at long lists: every cycle of the first, a middle and the last step, every cycle of
+  // the copy, and the wait
+  for (int list_size : {16, 32}) {
+    const std::string tag = " L=" + std::to_string(list_size);
+    const std::vector<Step> steps = {{OP_RATE1, 6}, {OP_RATE1, 6}, {OP_REP, 3}};
+    const int total = phase_steps(OP_RATE1, 6, list_size);
+    for (int step : {0, total / 2, total - 1}) {
+      for (int offset = 0; offset < cand_cycles(list_size); ++offset) {
+        Job job = make_job("abort in rate-1 step " + std::to_string(step) + " cycle " + std::to_string(offset) + tag,
+                           list_size, steps, PEN_SMALL, 1);
+        job.abort_phase = 1;
+        job.abort_step = step;
+        job.abort_offset = offset;
+        jobs.push_back(job);
+      }
+    }
+    for (int offset = 0; offset < copy_cycles(list_size); ++offset) {
+      Job job = make_job("abort in the copy, cycle " + std::to_string(offset) + tag, list_size, steps, PEN_SMALL, 1);
+      job.abort_phase = 1;
+      job.abort_at = ABORT_COPY;
+      job.abort_offset = offset;
+      jobs.push_back(job);
+    }
+    for (int offset : {0, kResLat - 1}) {
+      Job job = make_job("abort in the wait, cycle " + std::to_string(offset) + tag, list_size, steps, PEN_SMALL, 1);
+      job.abort_phase = 1;
+      job.abort_at = ABORT_WAIT;
+      job.abort_offset = offset;
+      jobs.push_back(job);
+    }
+  }
+
+  // compiled schedules of random masks, and a few of N = 1,024 at long lists
+  const int masks = quick ? 15 : 60;
   for (int i = 0; i < masks; ++i) {
-    const int n = 5 + int(rng.below(4));
-    const int list_size = sizes[rng.below(3)];
+    const int list_size = sizes[rng.below(5)];
+    const int n = 5 + int(rng.below(list_size > 8 ? 3 : 4));
     const PenMode mode = PenMode(rng.below(5));
     jobs.push_back(make_job("mask " + std::to_string(i) + " n=" + std::to_string(n) + " L=" + std::to_string(list_size),
                             list_size, tree_steps(random_mask(rng, n)), mode, 1 + int(rng.below(4))));
+  }
+  for (int i = 0; i < (quick ? 1 : 3); ++i) {
+    const int list_size = i == 1 ? 16 : 32;
+    jobs.push_back(make_job("mask n=10 " + std::to_string(i) + " L=" + std::to_string(list_size), list_size,
+                            tree_steps(random_mask(rng, 10)), PenMode(rng.below(5)), 1));
   }
 
   int passed = 0, failed = 0;

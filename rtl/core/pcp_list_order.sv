@@ -17,28 +17,31 @@ module pcp_list_order
   output logic              valid_o
 );
 
-  // comparisons
-  logic [L_MAX-1:0][L_MAX-1:0] beaten_d;
-  logic [L_MAX-1:0][L_MAX-1:0] beaten_q;
+  localparam int unsigned PAIRS = L_MAX * (L_MAX - 1) / 2;
+
+  // pair (p, q) with p below q
+  function automatic int unsigned pair(input int unsigned p, input int unsigned q);
+    return p * L_MAX - p * (p + 1) / 2 + q - p - 1;
+  endfunction
+
+  // comparisons: lower_q of pair (p, q) is set when p comes first
+  logic [PAIRS-1:0] lower_d;
+  logic [PAIRS-1:0] lower_q;
 
   always_comb begin
-    beaten_d = '0;
     for (int unsigned p = 0; p < L_MAX; p++) begin
       for (int unsigned q = p + 1; q < L_MAX; q++) begin
         logic p_active;
         logic q_active;
-        logic lower_first;
-        p_active       = ACTIVE_W'(p) < active_i;
-        q_active       = ACTIVE_W'(q) < active_i;
-        lower_first    = !q_active || (p_active && metric_i[p] <= metric_i[q]);
-        beaten_d[p][q] = !lower_first;
-        beaten_d[q][p] = lower_first;
+        p_active            = ACTIVE_W'(p) < active_i;
+        q_active            = ACTIVE_W'(q) < active_i;
+        lower_d[pair(p, q)] = !q_active || (p_active && metric_i[p] <= metric_i[q]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    beaten_q <= beaten_d;
+    lower_q <= lower_d;
   end
 
   // rank by count and place
@@ -49,7 +52,11 @@ module pcp_list_order
     for (int unsigned p = 0; p < L_MAX; p++) begin
       rank[p] = '0;
       for (int unsigned q = 0; q < L_MAX; q++) begin
-        rank[p] = rank[p] + PATH_W'(beaten_q[p][q]);
+        if (q < p) begin
+          rank[p] = rank[p] + PATH_W'(lower_q[pair(q, p)]);
+        end else if (q > p) begin
+          rank[p] = rank[p] + PATH_W'(!lower_q[pair(p, q)]);
+        end
       end
     end
     for (int unsigned r = 0; r < L_MAX; r++) begin
