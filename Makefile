@@ -29,6 +29,73 @@ export CCACHE_BASEDIR   ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= true
 endif
 
+# Verilated models use every core unless told otherwise. Their files are compiled one by one
+# instead of in groups sized by the core count, so that the generated code is the same on any
+# machine and a one-line change of the RTL recompiles only the files it touched.
+VERILATOR_JOBS ?= $(JOBS)
+VERILATOR_BUILD = --build -j $(VERILATOR_JOBS) --output-groups 0
+
+# The models compile their construction code without optimization, because at -O1 one of the
+# data model's files took 316 s of CPU time to compile and at -O0 14 s, with the same results and
+# coverage data. The harness and the evaluation code keep the level that is given, -O1 for the
+# top-level models.
+verilator_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1) -MAKEFLAGS OPT_SLOW=-O0
+VERILATOR_OPT := $(call verilator_opt,-O1)
+
+# Every model that make test runs on Verilator carries coverage, so that make coverage takes the
+# data of those runs and builds and runs nothing again. A change of the flags rebuilds the models.
+COV_BUILD := $(BUILD)/coverage
+COV_FLAGS := --coverage-line --coverage-user
+COV_STAMP := $(BUILD)/coverage_flags.txt
+$(shell mkdir -p $(BUILD) && { echo '$(COV_FLAGS)' | cmp -s - $(COV_STAMP) || echo '$(COV_FLAGS)' > $(COV_STAMP); })
+
+# A full run of a suite leaves each build's log and coverage data in $(COV_BUILD)/<suite>/<build>.
+# A run of chosen cases (CASES) or a mutant run (FAIL_FAST) writes under $(BUILD)/partial instead,
+# so that it never stands in for a full run.
+RUN_ROOT = $(if $(CASES)$(FAIL_FAST),$(BUILD)/partial,$(COV_BUILD))
+
+# The runs of one suite, with one closing line over them. $(1) is the suite, $(2) the prefix of
+# its variables: <PREFIX>_BUILDS, and for each build <PREFIX>_MODEL_<build> and
+# <PREFIX>_ARGS_<build>. <PREFIX>_SHOW, where it is set, picks the lines of each log that are
+# shown. Each run works in its own folder, where the harnesses that write coverage.dat into the
+# working folder leave it. The runs go side by side. A mutant run builds and runs one build at a
+# time, the last listed first because the reduced builds come last and run soonest, and stops at
+# the first that fails. A model that does not build ends it without a closing line.
+define run_suite
+status=0; broken=; pids=; \
+rm -rf $(foreach build,$($(2)_BUILDS),$(RUN_ROOT)/$(1)/$(build)); \
+$(foreach build,$(if $(FAIL_FAST),$(call reverse,$($(2)_BUILDS)),$($(2)_BUILDS)),$(call run_build,$(RUN_ROOT)/$(1)/$(build),$($(2)_MODEL_$(build)),$($(2)_ARGS_$(build)))) \
+for pid in $$pids; do wait $$pid || status=1; done; \
+if [ -n "$$broken" ]; then echo "$(1): $$broken did not build"; exit 1; fi; \
+passed=0; failed=0; \
+for log in $(foreach build,$($(2)_BUILDS),$(RUN_ROOT)/$(1)/$(build)/run.log); do \
+  [ -f $$log ] || continue; \
+  echo "== $$(basename $$(dirname $$log))"; \
+  $(if $($(2)_SHOW),grep -E '$($(2)_SHOW)' $$log || true,cat $$log); \
+  set -- $$(grep -E ': [0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1 | sed -E 's/.*: ([0-9]+) passed, ([0-9]+) failed$$/\1 \2/'); \
+  [ $$# -eq 2 ] || set -- 0 1; \
+  passed=$$((passed + $$1)); failed=$$((failed + $$2)); \
+done; \
+[ $$status -eq 0 ] || [ $$failed -gt 0 ] || failed=1; \
+echo "$(1): $$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ]
+endef
+
+reverse = $(if $(1),$(call reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
+# $(1) is the run's folder, $(2) the model, $(3) its arguments
+define run_build
+if [ -z "$(FAIL_FAST)" ]; then \
+  mkdir -p $(1) && (cd $(1) && exec $(CURDIR)/$(2) $(3)) > $(1)/run.log 2>&1 & pids="$$pids $$!"; \
+elif [ $$status -eq 0 ]; then \
+  if $(MAKE) --no-print-directory $(2); then \
+    mkdir -p $(1) && (cd $(1) && exec $(CURDIR)/$(2) $(3)) > $(1)/run.log 2>&1 || status=1; \
+  else \
+    broken=$(2); status=1; \
+  fi; \
+fi;
+endef
+
 TESTS :=
 
 include tools/sim.mk tools/synth.mk
@@ -72,8 +139,9 @@ format-check:
 	if [ $$status -eq 0 ]; then echo "format-check: clean"; else echo "format-check: run make format"; fi; \
 	exit $$status
 
-# lint
-lint: format-check $(BUILDS:%=lint-%)
+# lint, the builds side by side
+lint:
+	@$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target format-check $(BUILDS:%=lint-%)
 
 .PHONY: $(BUILDS:%=lint-%) lint-pnr
 $(BUILDS:%=lint-%) lint-pnr: lint-%:
@@ -85,19 +153,26 @@ $(BUILDS:%=lint-%) lint-pnr: lint-%:
 	if [ $$status -eq 0 ]; then echo "lint-$*: clean"; else echo "lint-$*: FAILED"; fi; \
 	exit $$status
 
-# test suites run side by side, each into its own log
+# Test suites run side by side, each into its own log, the longest first. A model that two of
+# them take (TEST_SHARED_<target> lists those of each) is built before any suite starts, because
+# two suites must not build the same model at once. That step has every core to itself. Each
+# suite then builds its own models, and all builds share the job slots of this make.
 TEST_LOG     := $(BUILD)/test
 TEST_TIMEOUT ?= 3600
+TEST_FIRST   := test-top test-data test-core test-top-sim test-data-nolist test-data-nocombine test-enc
+TEST_ORDER    = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
+test_taken    = $(foreach test,$(TESTS),$(TEST_SHARED_$(test)))
+TEST_SHARED   = $(sort $(foreach model,$(test_taken),$(if $(word 2,$(filter $(model),$(test_taken))),$(model))))
 
 test:
 	@rm -rf $(TEST_LOG)
 	@mkdir -p $(TEST_LOG)
-	@-$(MAKE) --no-print-directory -k -j$(JOBS) $(TESTS:test-%=$(TEST_LOG)/%.rc)
+	@-$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_ORDER:test-%=$(TEST_LOG)/%.rc)
 	@passed=0; failed=0; \
 	if [ -z "$(strip $(TESTS))" ]; then \
 	  echo "test: no testbench found"; failed=1; \
 	fi; \
-	for name in $(TESTS:test-%=%); do \
+	for name in $(TEST_ORDER:test-%=%); do \
 	  rc=$$(cat $(TEST_LOG)/$$name.rc 2>/dev/null || echo missing); \
 	  echo "$$name: ran $$(cat $(TEST_LOG)/$$name.time 2>/dev/null || echo '?') s"; \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(TEST_LOG)/$$name.log | tail -n 1 || true); \
@@ -117,13 +192,22 @@ test:
 	echo "test: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-$(TEST_LOG)/%.rc: FORCE
+# a shared model that does not build fails the suites that take it, in their own logs
+$(TEST_LOG)/shared.done:
+	@$(if $(TEST_SHARED),$(MAKE) --no-print-directory -k $(TEST_SHARED) || true)
+	@touch $@
+
+$(TEST_LOG)/%.rc: FORCE | $(TEST_LOG)/shared.done
 	@start=$$(date +%s); \
 	if timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$* > $(TEST_LOG)/$*.log 2>&1; \
 	then rc=0; else rc=$$?; fi; \
 	echo $$(( $$(date +%s) - start )) > $(TEST_LOG)/$*.time; \
 	echo $$rc > $@
 	@cat $(TEST_LOG)/$*.log
+
+# the models of one suite alone, which the mutant baselines build before their runs
+.SECONDEXPANSION:
+models-%: $$(TEST_MODELS_test-$$*) ;
 
 # elab, synth, pnr and the gate-level recipes are in tools/synth.mk
 elab: $(BUILDS:%=elab-%)

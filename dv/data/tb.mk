@@ -1,34 +1,30 @@
 DATA_BUILD   := $(BUILD)/data
 DATA_SEED    ?= 1
 DATA_DEFINES ?=
-DATA_COVERAGE ?=
+DATA_COVERAGE ?= $(COV_FLAGS)
 DATA_PYTHON  ?= python3
 VERILATOR    ?= verilator
-VERILATOR_JOBS ?= 0
 
 DATA_CPP    := $(wildcard dv/data/*.cpp) dv/model/pcp_model.cpp
 DATA_DEPS   := $(DATA_CPP) $(wildcard dv/data/*.h dv/common/*.h dv/top/top_env.h) dv/model/pcp_model.h \
   sw/pcp_regs.h $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
 data_cflags = -std=c++17 $(1) -I$(CURDIR)/dv/data -I$(CURDIR)/dv/top -I$(CURDIR)/dv/common \
   -I$(CURDIR)/dv/model -I$(CURDIR)/sw
-data_flags  = --cc --exe --build -j $(VERILATOR_JOBS) --assert -O3 $(DATA_COVERAGE) -Wno-fatal -Wno-lint -Wno-style \
-  --top-module pcp_top $(1) -f rtl/pcp.f -CFLAGS "$(call data_cflags,$(1))" $(DATA_OPT) $(DATA_CPP)
+data_flags  = --cc --exe $(VERILATOR_BUILD) --assert -O3 $(DATA_COVERAGE) -Wno-fatal -Wno-lint -Wno-style \
+  --top-module pcp_top $(1) -f rtl/pcp.f -CFLAGS "$(call data_cflags,$(1))" $(VERILATOR_OPT) $(DATA_CPP)
 DATA_FLAGS  = $(call data_flags,$(DATA_DEFINES))
-
-# The model's construction code is compiled without optimization, because at -O1 one of its files
-# took 316 s of CPU time to compile and at -O0 14 s, with the same test results and coverage data.
-DATA_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 # the layout configuration runs the list tests that fit its L·N of 4,096
 DATA_PNR_BUILD := $(DATA_BUILD)/pnr
 DATA_PNR_TESTS := list_every_n list_leaf_roots list_rate_matching list_tied_metrics list_wrong_path_passes_crc \
   list_right_child_forks list_back_to_back list_abort_sweep list_out_codeword
 
-$(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
+$(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS) $(COV_STAMP)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(DATA_FLAGS) --Mdir $(DATA_BUILD)/vl -o Vpcp_top
+	$(VERILATOR) $(DATA_FLAGS) --Mdir $(DATA_BUILD)/vl -o Vpcp_top > $(DATA_BUILD)/build.log 2>&1 || \
+	  { tail -n 40 $(DATA_BUILD)/build.log; exit 1; }
 
-$(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
+$(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS) $(COV_STAMP)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(call data_flags,$(DEFINES_pnr)) --Mdir $(@D) -o Vpcp_top > $(DATA_PNR_BUILD)/build.log 2>&1 || \
 	  { tail -n 40 $(DATA_PNR_BUILD)/build.log; exit 1; }
@@ -40,7 +36,10 @@ $(DATA_PNR_BUILD)/vl/Vpcp_top: $(DATA_DEPS)
 # leave the layout build out, because its second compile doubles their time.
 DATA_DEFAULT_ONLY := $(FAIL_FAST)$(CASES)
 DATA_MODELS := $(DATA_BUILD)/vl/Vpcp_top $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/vl/Vpcp_top)
-DATA_LOGS := $(DATA_BUILD)/default.log $(if $(DATA_DEFAULT_ONLY),,$(DATA_PNR_BUILD)/run.log)
+DATA_RUNS := $(RUN_ROOT)/data/default $(if $(DATA_DEFAULT_ONLY),,$(RUN_ROOT)/data/pnr)
+TEST_MODELS_test-data := $(DATA_MODELS)
+# the top-level default build comes first, because its compiled design serves this default build
+TEST_SHARED_test-data := $(BUILD)/top/default/Vpcp_top
 
 # Each model spreads its cases over worker processes, and cover_points runs after them, because it
 # counts the cover points of every case. Mutant runs keep to one process, as many of them run at once.
@@ -50,30 +49,26 @@ DATA_PNR_JOBS ?= $(DATA_JOBS)
 DATA_FIRST := review_dr23_abort_sweep random_traffic_2 profile_cache random_traffic_1 random_traffic_3 \
   adaptive_abort_sweep chase_abort_each_pattern stage_errors list_codes list_right_child_forks list_out_codeword \
   list_abort_sweep
-data_run = PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(1) $(1)/vl/Vpcp_top +seed=$(DATA_SEED) +jobs=$(2) \
-  $(DATA_FIRST:%=+first=%) +after_all=cover_points
+data_run = PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(2) $(1)/vl/Vpcp_top +seed=$(DATA_SEED) +jobs=$(3) \
+  $(DATA_FIRST:%=+first=%) +after_all=cover_points +coverage_dir=$(2)
 
-# The two models build side by side, whether or not make runs with -j, and then run side by side.
-# A full run leaves its coverage data in cov/ beside each model, which make coverage takes.
-test-data:
+# The two models run side by side from the repository, because the galois checks call the
+# reference by its path there. Each run leaves its log and coverage data in its own folder.
+test-data: $(DATA_MODELS)
 	@status=0; pids=; \
-	for model in $(DATA_MODELS); do $(MAKE) --no-print-directory $$model & pids="$$pids $$!"; done; \
-	for pid in $$pids; do wait $$pid || status=1; done; \
-	[ $$status -eq 0 ] || exit 1; \
-	rm -rf $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov; \
-	$(if $(DATA_DEFAULT_ONLY),,mkdir -p $(DATA_BUILD)/cov $(DATA_PNR_BUILD)/cov;) \
-	$(call data_run,$(DATA_BUILD),$(DATA_JOBS)) $(if $(FAIL_FAST),+fail_fast) $(CASES) $(CASE_ARGS) \
-	  $(if $(DATA_DEFAULT_ONLY),,+coverage_dir=$(DATA_BUILD)/cov) > $(DATA_BUILD)/default.log 2>&1 & pids=$$!; \
+	rm -rf $(DATA_RUNS); mkdir -p $(DATA_RUNS); \
+	$(call data_run,$(DATA_BUILD),$(RUN_ROOT)/data/default,$(DATA_JOBS)) $(if $(FAIL_FAST),+fail_fast) $(CASES) \
+	  $(CASE_ARGS) > $(RUN_ROOT)/data/default/run.log 2>&1 & pids=$$!; \
 	$(if $(DATA_DEFAULT_ONLY),, \
-	$(call data_run,$(DATA_PNR_BUILD),$(DATA_PNR_JOBS)) $(DATA_PNR_TESTS) +coverage_dir=$(DATA_PNR_BUILD)/cov \
-	  > $(DATA_PNR_BUILD)/run.log 2>&1 & pids="$$pids $$!";) \
+	$(call data_run,$(DATA_PNR_BUILD),$(RUN_ROOT)/data/pnr,$(DATA_PNR_JOBS)) $(DATA_PNR_TESTS) \
+	  > $(RUN_ROOT)/data/pnr/run.log 2>&1 & pids="$$pids $$!";) \
 	for pid in $$pids; do wait $$pid || status=1; done; \
-	echo "build default"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_BUILD)/default.log || true; \
-	$(if $(DATA_DEFAULT_ONLY),, \
-	echo "build pnr"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $(DATA_PNR_BUILD)/run.log || true;) \
+	for run in $(DATA_RUNS); do \
+	  echo "build $$(basename $$run)"; grep -v -E '^data: [0-9]+ passed, [0-9]+ failed$$' $$run/run.log || true; \
+	done; \
 	awk '/^data: [0-9]+ passed, [0-9]+ failed$$/ { p += $$2; f += $$4; n++ } \
-	  END { if (n != $(words $(DATA_LOGS))) f += 1; printf "data: %d passed, %d failed\n", p, f; exit f > 0 }' \
-	  $(DATA_LOGS) && [ $$status -eq 0 ]
+	  END { if (n != $(words $(DATA_RUNS))) f += 1; printf "data: %d passed, %d failed\n", p, f; exit f > 0 }' \
+	  $(DATA_RUNS:%=%/run.log) && [ $$status -eq 0 ]
 
 # the reduced builds run the data tests whose outcome depends on the build, one traffic seed each;
 # the top-level testbench links them into its reduced binaries, so each configuration is built once
@@ -86,12 +81,15 @@ DATA_TRAFFIC_nolist     := random_traffic_1
 DATA_TRAFFIC_nocombine  := random_traffic_2
 
 .PHONY: $(DATA_REDUCED:%=test-data-%)
+$(foreach build,$(DATA_REDUCED),$(eval TEST_MODELS_test-data-$(build) := $(BUILD)/top/$(build)/Vpcp_top))
+$(foreach build,$(DATA_REDUCED),$(eval TEST_SHARED_test-data-$(build) := $(BUILD)/top/$(build)/Vpcp_top))
 $(DATA_REDUCED:%=test-data-%): test-data-%: $(BUILD)/top/%/Vpcp_top
-	@status=0; \
+	@status=0; run=$(RUN_ROOT)/data/$*; \
+	rm -rf $$run; mkdir -p $$run; \
 	tests="$$($< --list | grep -E '$(DATA_REDUCED_$*)' || true) $(DATA_TRAFFIC_$*)"; \
-	$< +seed=$(DATA_SEED) $(if $(FAIL_FAST),+fail_fast) $$tests > $(BUILD)/top/$*/data.log 2>&1 || status=1; \
-	grep -v -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(BUILD)/top/$*/data.log || true; \
-	set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(BUILD)/top/$*/data.log || echo "top: 0 passed, 1 failed"); \
+	$< +seed=$(DATA_SEED) $(if $(FAIL_FAST),+fail_fast) +coverage_dir=$$run $$tests > $$run/run.log 2>&1 || status=1; \
+	grep -v -E '^top: [0-9]+ passed, [0-9]+ failed$$' $$run/run.log || true; \
+	set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $$run/run.log || echo "top: 0 passed, 1 failed"); \
 	echo "data-$*: $$2 passed, $$4 failed"; \
 	[ $$4 -eq 0 ] && [ $$status -eq 0 ]
 

@@ -13,11 +13,13 @@ limit=${MUTANT_TIMEOUT:-1200}
 max_waivers=2
 export root out limit
 
-# the copies differ from the tree in one line, so the compiler cache that make test filled serves
-# most of each build
+# The copies build their models with the flags of make test, whose compiler cache then serves the
+# unchanged copies, and those differ from a row's copy in one line. Each run takes two cores at
+# most, as the rows run side by side.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=$root/build/ccache CCACHE_BASEDIR=$root CCACHE_NOHASHDIR=true
 fi
+export MAKE_ARGS="--no-print-directory -j2 FAIL_FAST=1 VERILATOR_JOBS=2"
 
 rows=$(awk -F '\t' -v pick=" $* " '!/^#/ && $1 != "id" && (pick == "  " || index(pick, " " $1 " "))' "$table")
 if [ -z "$rows" ]; then
@@ -65,11 +67,12 @@ judge() {
   fi
 }
 
-# suite[:cases[:cycles]] to make arguments
+# suite[:cases[:cycles]] to make arguments; each run of a copy writes under its own folder
 run_test() {
   local dir=$1 test=$2 log=$3 rc=0 suite cases cycles
   IFS=: read -r suite cases cycles <<< "$test"
-  timeout --kill-after=30 "$limit" make -C "$dir" --no-print-directory -j2 FAIL_FAST=1 "$suite" \
+  # shellcheck disable=SC2086
+  timeout --kill-after=30 "$limit" make -C "$dir" $MAKE_ARGS "$suite" RUN_ROOT="build/partial/$(slug "$test")" \
     CASES="${cases//,/ }" CASE_ARGS="${cycles:++cycle_limit=$cycles}" > "$log" 2>&1 || rc=$?
   judge "$log" "$rc"
 }
@@ -77,18 +80,29 @@ run_test() {
 # file name of a test column
 slug() { tr ':,' '__' <<< "$1"; }
 
-# every test of one suite must pass on the unchanged tree; they share one copy and its build
-baseline() {
-  local suite=$1 dir=$out/base-$1 test
+# the unchanged copy of one suite, with its models built and the time that took
+build_base() {
+  local suite=$1 dir=$out/base-$1 cases start
   copy_tree "$dir"
-  for test in $(grep -E "^$suite(:|\$)" <<< "$tests"); do
-    run_test "$dir" "$test" "$out/base-$(slug "$test").log" > "$out/base-$(slug "$test").result"
-  done
-  rm -rf "$dir"
+  cases=$(grep -E "^$suite(:|\$)" <<< "$tests" | head -n 1 | cut -s -d: -f2)
+  start=$SECONDS
+  # shellcheck disable=SC2086
+  make -C "$dir" $MAKE_ARGS "models-${suite#test-}" CASES="${cases//,/ }" > "$out/base-$suite.build.log" 2>&1 || true
+  echo $((SECONDS - start)) > "$out/base-$suite.build_time"
+  grep -cE "^$suite(:|\$)" <<< "$tests" > "$out/base-$suite.left"
+}
+
+# One test on the unchanged copy of its suite, which must pass. The last test of a suite removes
+# the copy, because the copies of every suite would not fit on a small disk beside the rows.
+baseline() {
+  local test=$1 suite=${1%%:*}
+  run_test "$out/base-$suite" "$test" "$out/base-$(slug "$test").log" > "$out/base-$(slug "$test").result"
+  flock "$out/base-$suite.left" bash -c \
+    'left=$(($(cat "$0") - 1)); echo $left > "$0"; [ $left -gt 0 ] || rm -rf "$1"' "$out/base-$suite.left" "$out/base-$suite"
 }
 
 mutant() {
-  local id file line old new test waiver dir result
+  local id file line old new test waiver dir result start=$SECONDS
   IFS=$'\t' read -r id file line old new test waiver <<< "$1"
   dir=$out/$id
   copy_tree "$dir"
@@ -102,15 +116,43 @@ mutant() {
     esac
   fi
   echo "$result" > "$out/$id.result"
-  [ "$result" != killed ] || rm -rf "$dir"
+  echo $((SECONDS - start)) > "$out/$id.time"
+  if [ "$result" = killed ]; then rm -rf "$dir"; else rm -rf "$dir/build"; fi
 }
-export -f copy_tree apply_fault judge run_test slug baseline mutant
 
-# each catching test passes on the unchanged tree first, which also fills the compiler cache
+# one item of the work list: a baseline test or a row
+run_item() {
+  case $1 in
+    base*) baseline "${1#*$'\t'}" ;;
+    *) mutant "${1#*$'\t'}" ;;
+  esac
+}
+export -f copy_tree apply_fault judge run_test slug build_base baseline mutant run_item
+
+# The unchanged copy of each suite is built first, which also fills the compiler cache for its
+# rows. Every catching test must pass on it.
 tests=$(cut -f6 <<< "$rows" | sort -u)
 export tests
-cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'baseline "$0"'
-while IFS= read -r row; do printf '%s\0' "$row"; done <<< "$rows" | xargs -0 -n 1 -P "$jobs" bash -c 'mutant "$0"'
+cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'build_base "$0"'
+
+# The baseline tests and the rows then run side by side, the longest first. A test is expected
+# to take its suite's build, and for a whole suite the time that make test gave it, since a row
+# rebuilds part of the models and runs the same test. A baseline goes ahead of a row of the same
+# expected time.
+expected() {
+  local test=$1 suite=${1%%:*} build run=0
+  build=$(cat "$out/base-$suite.build_time" 2>/dev/null || echo 0)
+  [ "$suite" != "$test" ] || run=$(cat "$root/build/test/${suite#test-}.time" 2>/dev/null || echo 0)
+  echo $((build + run))
+}
+{
+  for test in $tests; do
+    printf '%s\t0\tbase\t%s\n' "$(expected "$test")" "$test"
+  done
+  while IFS= read -r row; do
+    printf '%s\t1\trow\t%s\n' "$(expected "$(cut -f6 <<< "$row")")" "$row"
+  done <<< "$rows"
+} | sort -t $'\t' -k1,1nr -k2,2n -s | cut -f3- | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'run_item "$0"'
 
 status=0
 killed=0
@@ -125,7 +167,8 @@ for test in $tests; do
 done
 while IFS=$'\t' read -r id file line old new test waiver; do
   result=$(cat "$out/$id.result" 2>/dev/null || echo error)
-  printf '%s %-9s %s:%s %s\n' "$id" "$result" "$file" "$line" "$test"
+  printf '%s %-9s %4s s  %s:%s %s\n' "$id" "$result" "$(cat "$out/$id.time" 2>/dev/null || echo '?')" "$file" "$line" \
+    "$test"
   if [ "$result" = killed ]; then
     killed=$((killed + 1))
   elif [ -n "$waiver" ]; then

@@ -1,10 +1,13 @@
 # registers, queues and interrupts: unit testbench on the default build, then on the layout's
-# reduced configuration, whose validation limits differ
+# reduced configuration, whose validation limits differ. A mutant run (FAIL_FAST) takes the shorter
+# reduced run first and stops at the first build that fails.
 
 QUEUE_SEEDS     ?= 20
 QUEUE_PNR_SEEDS ?= 4
 QUEUE_ARGS_default := +seeds=$(QUEUE_SEEDS)
 QUEUE_ARGS_pnr     := +seeds=$(QUEUE_PNR_SEEDS) +short
+
+QUEUE_BUILDS := $(if $(FAIL_FAST),pnr default,default pnr)
 
 # one build: its failures, one count line, and the sums in passed and failed
 define QUEUE_RUN
@@ -24,8 +27,7 @@ endef
 test-queue:
 	@mkdir -p $(BUILD)/queue
 	@passed=0; failed=0; \
-	$(call QUEUE_RUN,default); \
-	$(call QUEUE_RUN,pnr); \
+	$(foreach build,$(QUEUE_BUILDS),if [ -z "$(FAIL_FAST)" ] || [ $$failed -eq 0 ]; then $(call QUEUE_RUN,$(build)); fi;) \
 	echo "queue: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 

@@ -1,8 +1,7 @@
 TOP_BUILD    := $(BUILD)/top
 TOP_SEED     ?= 1
-TOP_COVERAGE ?=
+TOP_COVERAGE ?= $(COV_FLAGS)
 VERILATOR    ?= verilator
-VERILATOR_JOBS ?= 0
 
 # the reduced builds run the tests whose outcome depends on the build
 TOP_REDUCED_TESTS := layout reset_values validation validation_model_agrees ring_basic decode_small encode_small \
@@ -13,26 +12,27 @@ TOP_TB_CPP  := $(wildcard dv/top/*.cpp) dv/model/pcp_model.cpp
 TOP_TB_DEPS := $(TOP_TB_CPP) $(wildcard dv/common/*.h dv/top/*.h dv/data/*.h dv/data/test_*.cpp) dv/model/pcp_model.h \
   sw/pcp_regs.h dv/top/tb.mk $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/*.f)
 top_cpp      = $(TOP_TB_CPP) $(if $(filter $(1),$(DATA_REDUCED)),$(DATA_REDUCED_CPP))
-top_cflags   = -std=c++17 -O1 $(DEFINES_$(1)) -I$(CURDIR)/dv/common -I$(CURDIR)/dv/top -I$(CURDIR)/dv/model \
-  -I$(CURDIR)/sw
-top_flags    = --cc --exe --build -j $(VERILATOR_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style $(TOP_COVERAGE) \
-  --top-module pcp_top $(DEFINES_$(1)) -f rtl/pcp.f -CFLAGS "$(call top_cflags,$(1))" $(call top_cpp,$(1))
+# The Verilator builds take the flags of the data suite's models, and their files lie as deep in
+# the tree, so that the compiler cache serves the compiled design of one default build to the
+# other, because it takes paths relative to the working folder.
+top_flags    = --cc --exe $(VERILATOR_BUILD) --assert $(TOP_COVERAGE) -Wno-fatal -Wno-lint -Wno-style \
+  --top-module pcp_top $(DEFINES_$(1)) -f rtl/pcp.f -CFLAGS "$(call data_cflags,$(DEFINES_$(1))) $(2)" $(call top_cpp,$(1))
 
-$(TOP_BUILD)/%/Vpcp_top: $(TOP_TB_DEPS)
+$(TOP_BUILD)/%/Vpcp_top: $(TOP_TB_DEPS) $(COV_STAMP)
 	@mkdir -p $(TOP_BUILD)/$*
-	$(VERILATOR) $(call top_flags,$*) --Mdir $(TOP_BUILD)/$*/vl -o ../Vpcp_top > $(TOP_BUILD)/$*/build.log 2>&1 || \
-	  { tail -n 40 $(TOP_BUILD)/$*/build.log; exit 1; }
+	$(VERILATOR) $(call top_flags,$*) -O3 $(VERILATOR_OPT) --Mdir $(TOP_BUILD)/$* -o Vpcp_top \
+	  > $(TOP_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$*/build.log; exit 1; }
 
+$(TOP_BUILD)/sim/Vpcp_top: TOP_COVERAGE :=
 $(TOP_BUILD)/sim/Vpcp_top: $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_BUILD)/sim
-	$(SIM_VERILATE) $(call top_flags,default) --Mdir $(TOP_BUILD)/sim/obj -o ../Vpcp_top \
+	$(SIM_VERILATE) $(call top_flags,default,-O1) --Mdir $(TOP_BUILD)/sim/obj -o ../Vpcp_top \
 	  > $(TOP_BUILD)/sim/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/sim/build.log; exit 1; }
 
 # Every test on the default build and the build-dependent tests on the reduced builds, with one
 # closing line over all three. CASES names tests to run on the default build alone, with CASE_ARGS
 # such as +cycle_limit=N.
-TOP_RUN_BUILDS := $(if $(CASES),default,default nolist nocombine)
-TOP_MODELS     := $(TOP_RUN_BUILDS:%=$(TOP_BUILD)/%/Vpcp_top)
+TOP_BUILDS := $(if $(CASES),default,$(BUILDS))
 
 # Each model spreads its tests over worker processes, the longest first. Mutant runs (FAIL_FAST)
 # keep to one process, as many of them run at once. On a loaded machine index_wrap alone took 290 s
@@ -43,37 +43,25 @@ TOP_FIRST := index_wrap stop_vs_fetch_every_cycle prefetch_prod_write_sweep irq_
   four_slot_job_errors irq_w1c_same_cycle abort_writeback_same_cycle irq_count_write_meets_record \
   prefetch_fetch_error_in_burst irq_lagging_handler irq_timeout_only abort_race_writeback flush_vs_lookup \
   abort_failing_job_every_cycle
-top_run = $(TOP_BUILD)/$(1)/Vpcp_top +seed=$(TOP_SEED) +jobs=$(2) $(TOP_FIRST:%=+first=%) \
-  +coverage_dir=$(TOP_BUILD)/$(1) $(if $(FAIL_FAST),+fail_fast)
+top_run = +seed=$(TOP_SEED) +jobs=$(1) $(TOP_FIRST:%=+first=%) +coverage_dir=. $(if $(FAIL_FAST),+fail_fast)
 
-# The models build side by side, whether or not make runs with -j, and then run side by side. The
-# workers name their coverage files after the test, so the files of an earlier run are removed first.
-test-top:
-	@status=0; pids=; \
-	for model in $(TOP_MODELS); do $(MAKE) --no-print-directory $$model & pids="$$pids $$!"; done; \
-	for pid in $$pids; do wait $$pid || status=1; done; \
-	[ $$status -eq 0 ] || exit 1; \
-	pids=; \
-	for b in $(TOP_RUN_BUILDS); do \
-	  tests=$$([ $$b = default ] && echo "$(CASES)" || echo "$(TOP_REDUCED_TESTS)"); \
-	  rm -f $(TOP_BUILD)/$$b/*.dat; \
-	  jobs=$$([ $$b = default ] && echo $(TOP_JOBS) || echo $(TOP_REDUCED_JOBS)); \
-	  $(call top_run,$$b,$$jobs) $$tests $(CASE_ARGS) > $(TOP_BUILD)/$$b/run.log 2>&1 & pids="$$pids $$!"; \
-	done; \
-	for pid in $$pids; do wait $$pid || true; done; \
-	passed=0; failed=0; \
-	for b in $(TOP_RUN_BUILDS); do \
-	  echo "build $$b"; \
-	  grep -E '^\[(PASS|FAIL)\]|^    ' $(TOP_BUILD)/$$b/run.log || true; \
-	  set -- $$(grep -E '^top: [0-9]+ passed, [0-9]+ failed$$' $(TOP_BUILD)/$$b/run.log || echo "top: 0 passed, 1 failed"); \
-	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
-	done; \
-	echo "top: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+# the workers name their coverage files after the test, in the run's own folder
+$(foreach build,$(BUILDS),$(eval TOP_MODEL_$(build) := $(TOP_BUILD)/$(build)/Vpcp_top))
+TOP_ARGS_default = $(call top_run,$(TOP_JOBS)) $(CASES) $(CASE_ARGS)
+$(foreach build,$(filter-out default,$(BUILDS)),\
+  $(eval TOP_ARGS_$(build) = $$(call top_run,$$(TOP_REDUCED_JOBS)) $$(TOP_REDUCED_TESTS) $$(CASE_ARGS)))
+TOP_SHOW := ^\[(PASS|FAIL)\]|^ {4}
+TEST_MODELS_test-top := $(foreach build,$(TOP_BUILDS),$(TOP_MODEL_$(build)))
+TEST_SHARED_test-top := $(TEST_MODELS_test-top)
+
+test-top: $(if $(FAIL_FAST),,$(TEST_MODELS_test-top))
+	@$(call run_suite,top,TOP)
 
 # the same harness under the simulator, on the tests that touch every unit
 TOP_SIM_TESTS := reset_values access_types first_access_after_reset ring_basic validation decode_small \
   encode_small scatter_lists abort_in_load four_slot_job_errors stop_idle_reset_block random_init
+
+TEST_MODELS_test-top-sim := $(TOP_BUILD)/sim/Vpcp_top
 
 test-top-sim: $(TOP_BUILD)/sim/Vpcp_top
 	@$< +seed=$(TOP_SEED) $(TOP_SIM_TESTS) > $(TOP_BUILD)/sim/run.log 2>&1 || true
