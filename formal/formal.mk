@@ -12,7 +12,8 @@ FORMAL_RTL_queue_track := rtl/regs/pcp_queue_track.sv
 FORMAL_RTL_prof_cache  := rtl/prof/pcp_prof_cache.sv
 FORMAL_RTL_queue_cpl   := rtl/regs/pcp_queue_cpl.sv
 FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl/core/pcp_list_prune.sv \
-                          rtl/core/pcp_list_order.sv rtl/core/pcp_list.sv
+                          rtl/core/pcp_list_order.sv rtl/core/pcp_list_lrb.sv rtl/core/pcp_list_ptr.sv \
+                          rtl/core/pcp_list.sv
 FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv \
                           rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_fe.sv
 FORMAL_RTL_llr_rank    := rtl/fe/pcp_llr_rank.sv
@@ -57,17 +58,20 @@ FORMAL_DEFS_llr_rank := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=16
 # the ranking's induction step is proved with bitwuzla, because yices did not close it within
 # 10 minutes
 
-# the list manager proves the survivor order first, and its other properties assume it. The
-# leaf-slot operands selected ahead of the candidate load are proved apart, with boolector, which
-# closes that proof where yices runs out of time.
-FORMAL_TASKS_list := prove_sort prove_paths prove_select cover
+# the list manager at L = 32 and at L = 16, with the sorter's outputs cut and its order assumed;
+# the sorter alone keeps the lowest keys, proved on 8 candidates with a list of up to 4
+FORMAL_TASKS_list := prove_full prove_half cover
+FORMAL_PROOFS          += list_sort
+FORMAL_RTL_list_sort   := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_prune.sv
+FORMAL_DEFS_list_sort  := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+FORMAL_TASKS_list_sort := prove_small cover
 
 # the write side and the hold of combining reads close only as bounded proofs
 FORMAL_TASKS_dma_wr := bmc cover
 FORMAL_TASKS_dma    := bmc cover
 
 # the longest tasks start first, so that under -j the short ones fill in beside them
-FORMAL_LONGEST     := list.prove_sort llr_rank.prove dma.cover dma_wr.bmc dma.bmc dma_wr.cover
+FORMAL_LONGEST     := list.prove_full list_sort.prove_small list.prove_half llr_rank.prove dma.cover dma_wr.bmc dma.bmc dma_wr.cover
 FORMAL_TASKS       := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
                         $(proof).$(task)))
 FORMAL_RESULTS     := $(patsubst %,$(FORMAL_BUILD)/%.result,$(foreach task,$(FORMAL_LONGEST),$(filter $(task),$(FORMAL_TASKS))) \
