@@ -246,9 +246,9 @@ PCP_TEST(list_l32_trailing_rate0) {
   for (int list_size : {1, 2, 8, 32}) {
     const Descriptor d = code_desc(5, 1, 32, 0, 0, list_size);
     env.decode(frozen, d, input, false, name("list DR-37 mirrored", d));
-    check(env.last_decode.record.status != ST_OK ||
-              env.last_decode.output == std::vector<uint8_t>{uint8_t(list_size == 1 ? 0 : 1)},
-          "DR-37 mirrored L=%d: the job model returns %02x", list_size, env.last_decode.output.at(0));
+    const std::vector<uint8_t>& output = env.last_decode.output;
+    check(env.last_decode.record.status != ST_OK || output == std::vector<uint8_t>{uint8_t(list_size == 1 ? 0 : 1)},
+          "DR-37 mirrored L=%d: the job model returns %02x", list_size, output.empty() ? 0xFFu : output[0]);
   }
   flush(env);
 }
