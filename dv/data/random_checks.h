@@ -27,6 +27,11 @@ constexpr uint64_t kWritebackStart = 64;
 
 using Pair = std::pair<uint8_t, uint8_t>;
 
+inline WideKind wide_kind(const Job& job) {
+  if (chase_t(job.desc) > 0) return wide_chase;
+  return job.mode == Mode::adaptive ? wide_adaptive : wide_list;
+}
+
 // the traffic's state, and the checks of its records, buffers and bursts
 class TrafficChecks : public Stimulus {
  public:
@@ -406,6 +411,20 @@ class TrafficChecks : public Stimulus {
     if (job.desc.crc_len && !(c.flags & PCP_CPL_FLAG_CRC_OK)) ++counts.crc_failed;
   }
 
+  void tally_wide(const Job& job, const Completion& c) {
+    if (!job.decode || job.fields_bad || job.k_differs || job.desc.list_size < 16) return;
+    Wide& wide = counts.wide[job.desc.list_size == 32 ? 1 : 0];
+    wide.aborted += c.status == ST_ABORTED ? 1 : 0;
+    note("decode tag %08x at L = %u, N = %u: %s %s, ATTEMPTS %u, CHASE %02x, CYCLES %u", c.tag, job.desc.list_size,
+         1u << job.desc.n_log2, wide_name(wide_kind(job)), status_name(c.status).c_str(), c.attempts, c.chase,
+         c.cycles);
+    if (c.status != ST_OK) return;
+    ++wide.ok[wide_kind(job)];
+    wide.cycles += c.cycles;
+    wide.retries += job.mode == Mode::adaptive && job.regular_attempts == 2 && c.attempts >= 2 ? 1 : 0;
+    wide.chase_ran += (c.chase & PCP_CPL_CHASE_RAN) ? 1 : 0;
+  }
+
   // record checks beyond the model
   void after_records() {
     for (; records_done < env.records.size(); ++records_done) {
@@ -431,6 +450,7 @@ class TrafficChecks : public Stimulus {
       if (job.decode) --profiles[job.key].users;
       if (job.comb >= 0) settle_comb(job, c);
       tally(job, c);
+      tally_wide(job, c);
       if (job.pattern_edge) settle_pattern_abort(job, c);
 
       // a job without COMBINE that is aborted before its write-back begins ends ABORTED

@@ -16,9 +16,10 @@ inline bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
 // decode modes of the traffic
 enum class Mode { single, list, adaptive };
 
-// what a decode job's Chase fields and frame aim at: any outcome, a pattern that passes, or a long
-// run of patterns for an abort to land in
-enum class Aim { any, pass, patterns };
+// what a decode job's Chase fields and frame aim at: any outcome, a pattern that passes, a long run
+// of patterns for an abort to land in, a frame without Chase that fails at L = 1, or a frame that
+// fails every regular attempt so that the patterns run
+enum class Aim { any, pass, patterns, retry, fail };
 
 // buffers that an injected error response can hit
 enum class Fault {
@@ -156,6 +157,23 @@ struct CombBuffer {
   std::vector<uint8_t> payload;
 };
 
+// kinds of the jobs at L or Lmax of 16 and 32
+enum WideKind { wide_list, wide_adaptive, wide_chase, wide_kinds };
+
+inline const char* wide_name(int kind) {
+  static const char* names[] = {"list", "adaptive", "Chase"};
+  return names[kind];
+}
+
+// Jobs of one list size: valid jobs queued and OK by kind, adaptive retries, Chase patterns run and
+// decode cycles in OK jobs, records ABORTED, jobs with an injected error and with COMBINE, and
+// descriptors that failed validation, on the list rule alone or with other fields.
+struct Wide {
+  unsigned queued[wide_kinds] = {}, ok[wide_kinds] = {};
+  unsigned retries = 0, chase_ran = 0, aborted = 0, errored = 0, comb = 0, invalid = 0, rule = 0;
+  uint64_t cycles = 0;
+};
+
 struct Counts {
   unsigned decode = 0, encode = 0, invalid = 0, unsupported = 0, k_differs = 0;
   unsigned aborts = 0, abort_strict = 0, abort_either = 0, abort_late = 0, abort_failed = 0, abort_no_effect = 0;
@@ -163,7 +181,7 @@ struct Counts {
   unsigned list_breaks = 0, list_breaks_seen = 0, partial_writebacks = 0;
   unsigned aborted_seen = 0, either_aborted = 0, either_own = 0, flushes = 0, mask_changes = 0, lags = 0,
            cpl_full = 0;
-  unsigned list[4] = {0, 0, 0, 0}, list_ok[4] = {0, 0, 0, 0}, adaptive = 0, adaptive_ok = 0, retries = 0;
+  unsigned list_ok[6] = {}, adaptive = 0, adaptive_ok = 0, retries = 0;
   unsigned crc_failed = 0, noiseless_exact = 0, reencoded = 0;
   unsigned chase[3] = {0, 0, 0}, chase_ran = 0, chase_passed = 0, chase_aborted = 0;
   unsigned chase_biased = 0, chase_biased_pass = 0, pattern_aims[2] = {0, 0}, pattern_aborted = 0,
@@ -172,6 +190,10 @@ struct Counts {
            comb_longest = 0;
   unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
   unsigned stops = 0, block_resets = 0, full_resets = 0, lost = 0, ring_faults = 0, record_faults = 0;
+
+  // jobs at L or Lmax of 16 and 32
+  Wide wide[2];
+  unsigned wide_added = 0;
 };
 
 // random codes, masks and frames of the traffic
@@ -184,8 +206,15 @@ class Stimulus {
   unsigned pick(unsigned lo, unsigned hi) { return hi <= lo ? lo : lo + unsigned(rng() % (hi - lo + 1)); }
   bool chance(unsigned percent) { return rng() % 100 < percent; }
 
-  // list sizes of the traffic, and the largest that keeps L·N within the build's N_MAX
-  unsigned list_size_of(Mode mode) { return mode == Mode::single ? 1 : mode == Mode::adaptive ? 8 : 1u << pick(1, 3); }
+  // List sizes of the traffic, and the largest that keeps L·N within the build's N_MAX. A few list
+  // and adaptive jobs take L of 16 or 32, because those decodes are slow to simulate.
+  unsigned list_size_of(Mode mode) {
+    if (mode == Mode::single) return 1;
+    const unsigned roll = pick(0, 99);
+    if (roll < 6) return 16;
+    if (roll < 12) return 32;
+    return mode == Mode::adaptive ? 8 : 1u << pick(1, 3);
+  }
 
   unsigned fit_list_size(unsigned list_size, unsigned n) {
     while (list_size > 1 && (list_size << n) > (1u << build().n_max_log2)) list_size /= 2;
@@ -201,11 +230,13 @@ class Stimulus {
     return pick(14, 15);
   }
 
-  // list lengths keep N at or below 4,096 and L·N within the build's N_MAX
+  // list lengths keep N at or below 4,096 and L·N within the build's N_MAX; at L of 16 and 32 they
+  // are mostly 32 to 256, and now and then the longest allowed
   unsigned pick_list_n(unsigned list_size) {
     unsigned top = std::min(12, build().n_max_log2);
     while (top > 5 && (list_size << top) > (1u << build().n_max_log2)) --top;
     const unsigned roll = pick(0, 99);
+    if (list_size >= 16) return roll < 80 ? pick(5, std::min(top, 8u)) : roll < 88 ? pick(5, top) : top;
     if (roll < 55) return pick(5, std::min(top, 8u));
     if (roll < 90) return pick(5, std::min(top, 10u));
     return pick(5, top);
@@ -339,10 +370,11 @@ class Stimulus {
   // Chase on a decode job with a CRC, with fewer patterns where attempts are long. A job aimed at
   // a passing pattern needs two patterns at least, and one aimed at the patterns takes all it may.
   void add_chase(Descriptor& d, unsigned list_size, Aim aim = Aim::any) {
-    if (d.crc_len == 0 || d.n_log2 > 13 || (aim == Aim::any && !chance(30))) return;
+    if (d.crc_len == 0 || d.n_log2 > 13 || aim == Aim::retry || (aim == Aim::any && !chance(30))) return;
     const unsigned t = pick(aim == Aim::patterns ? std::min(3u, unsigned(d.e)) : 1, std::min(6u, unsigned(d.e)));
     const bool short_attempts = d.n_log2 <= 8 && list_size <= 2;
-    const unsigned most = short_attempts ? 1u << t : std::min(1u << t, d.n_log2 <= 11 ? 8u : 3u);
+    const unsigned longest = list_size >= 16 ? (d.n_log2 <= 8 ? 8u : 2u) : d.n_log2 <= 11 ? 8u : 3u;
+    const unsigned most = short_attempts ? 1u << t : std::min(1u << t, longest);
     const unsigned fewest = aim == Aim::pass ? std::min(2u, most) : 1;
     const unsigned p = aim == Aim::patterns || chance(40) ? most : pick(fewest, most);
     d.flags |= chase_flags(int(t), int(p));

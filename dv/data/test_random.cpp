@@ -252,6 +252,12 @@ class Traffic : public TrafficChecks {
     }
     job.comb = buffer ? int(buffer - buffers.data()) : -1;
     if (job.deferred) ++counts.comb_deferred;
+    if (valid && !job.k_differs && d.list_size >= 16) {
+      Wide& wide = counts.wide[d.list_size == 32 ? 1 : 0];
+      ++wide.queued[wide_kind(job)];
+      wide.errored += fault != Fault::none ? 1 : 0;
+      wide.comb += buffer ? 1 : 0;
+    }
 
     switch (fault) {
       case Fault::none:
@@ -333,17 +339,18 @@ class Traffic : public TrafficChecks {
     return input;
   }
 
-  void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1, Aim aim = Aim::any) {
+  void decode_job_random(bool may_differ = true, Fault fault = Fault::none, int force_mode = -1, Aim aim = Aim::any,
+                         unsigned force_list = 0) {
     Mode mode = force_mode >= 0 ? Mode(force_mode) : aim == Aim::patterns ? accepted_mode() : pick_mode();
-    const unsigned list_size = list_size_of(mode);
+    const unsigned list_size = force_list ? force_list : list_size_of(mode);
     Code code = make_code(aim == Aim::patterns ? pick_long_n(list_size)
                           : mode == Mode::single ? 0
                                                  : pick_list_n(list_size));
-    while (aim == Aim::patterns && mask_weight(code.frozen) < 8) code = make_code(code.n);
+    while (aim != Aim::any && mask_weight(code.frozen) < 8) code = make_code(code.n);
     std::pair<uint16_t, uint8_t> key{uint16_t(pick(0, 5)), uint8_t(code.n)};
     if (fault == Fault::mask) key.first = fresh_profile++;
     auto found = profiles.find(key);
-    if (found != profiles.end() && aim != Aim::patterns && chance(45)) {
+    if (found != profiles.end() && aim == Aim::any && chance(45)) {
       code.frozen = found->second.frozen;
       code.e = found->second.e;
       code.puncture = found->second.puncture;
@@ -360,7 +367,7 @@ class Traffic : public TrafficChecks {
     d.k = uint16_t(weight);
     d.profile_id = key.first;
     d.comb_addr = rng();
-    fill_crc(d, weight, mode == Mode::adaptive || aim == Aim::patterns);
+    fill_crc(d, weight, mode == Mode::adaptive || aim != Aim::any);
     if (mode == Mode::adaptive && d.crc_len == 0) mode = Mode::list;
     Job job;
     job.key = key;
@@ -371,8 +378,12 @@ class Traffic : public TrafficChecks {
                        (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                        (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                        (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
-    const Aim chase_aim = aim == Aim::any && chance(40) ? Aim::pass : aim;
+    Aim chase_aim = aim == Aim::any && chance(40) ? Aim::pass : aim;
     add_chase(d, list_size, chase_aim);
+
+    // At L of 16 and 32 the list corrects a frame aimed at a pattern, so those jobs take a noisy
+    // frame that fails the regular attempts instead.
+    if (chase_aim == Aim::pass && list_size >= 16) chase_aim = Aim::fail;
 
     // a long run of patterns follows a frame aimed at a late pattern, or random bytes
     const std::vector<uint8_t> mask = pack_bits(code.frozen);
@@ -388,10 +399,32 @@ class Traffic : public TrafficChecks {
     } else if (aim == Aim::patterns) {
       input.resize(code.e);
       for (auto& byte : input) byte = uint8_t(rng());
+    } else if (aim == Aim::retry || (chase_aim == Aim::fail && chase_t(d) > 0)) {
+      Descriptor regular = d;
+      regular.flags &= uint16_t(~(PCP_FLAG_CHASE_T_MASK | PCP_FLAG_CHASE_P_MASK));
+      if (aim == Aim::retry) {
+        regular.list_size = 1;
+        regular.flags &= uint16_t(~PCP_FLAG_ADAPTIVE);
+      }
+      input = failing_input(job, regular, mask, code, weight);
     } else {
       input = frame(code, d, weight, mode == Mode::single ? 45 : 65, &job);
     }
     put_decode(job, d, mask, input, fault, nullptr);
+  }
+
+  // noisy frames until the model fails the CRC of the regular descriptor, keeping the last one tried
+  std::vector<uint8_t> failing_input(Job& job, const Descriptor& regular, const std::vector<uint8_t>& mask,
+                                     const Code& code, unsigned weight) {
+    std::vector<uint8_t> input;
+    for (unsigned trial = 0; trial < 24; ++trial) {
+      job.payload.clear();
+      job.codeword.clear();
+      job.noiseless = false;
+      input = frame(code, regular, weight, 100, &job);
+      if (!(decode_job(regular, 0, mask, input, {}, build_accepted()).record.flags & PCP_CPL_FLAG_CRC_OK)) break;
+    }
+    return input;
   }
 
   // software starts a buffer afresh with a new code and payload, or the same code with new
@@ -621,7 +654,7 @@ class Traffic : public TrafficChecks {
       d.profile_id = uint16_t(pick(0, 5));
       const unsigned faults = want_unsupported ? 1 : pick(1, 2);
       for (unsigned f = 0; f < faults; ++f) {
-        switch (want_unsupported ? missing_feature() : pick(0, 14)) {
+        switch (want_unsupported ? missing_feature() : pick(0, 15)) {
           case 0:
             d.n_log2 = uint8_t(chance(50) ? pick(0, 4) : pick(16, 255));
             break;
@@ -644,16 +677,16 @@ class Traffic : public TrafficChecks {
             d.crc_len = uint8_t(std::min<unsigned>(d.k, 24));
             break;
           case 7: {
-            static const uint8_t sizes[] = {0, 3, 5, 6, 7, 9, 16, 255};
-            d.list_size = sizes[pick(0, 7)];
+            static const uint8_t sizes[] = {0, 3, 5, 6, 7, 9, 24, 33, 64, 255};
+            d.list_size = sizes[pick(0, 9)];
             break;
           }
           case 8:
-            d.list_size = uint8_t(1u << pick(1, 3));
+            d.list_size = uint8_t(1u << pick(1, 5));
             break;
           case 9:
             d.flags |= PCP_FLAG_ADAPTIVE;
-            if (chance(50)) d.list_size = uint8_t(1u << pick(1, 3));
+            if (chance(50)) d.list_size = uint8_t(1u << pick(1, 5));
             break;
           case 10:
             d.flags |= PCP_FLAG_COMBINE | (chance(50) ? PCP_FLAG_COMB_SG : 0);
@@ -686,6 +719,15 @@ class Traffic : public TrafficChecks {
             }
             break;
           }
+          case 15: {
+            // L of 16 or 32 on a code past N = 4,096 or L·N = N_MAX, as L = 32 at N = 2,048
+            const unsigned log2 = pick(4, 5);
+            const unsigned lowest = unsigned(std::min(12, accepted.n_max_log2 - int(log2))) + 1;
+            d.list_size = uint8_t(1u << log2);
+            d.n_log2 = uint8_t(std::max(unsigned(d.n_log2), pick(lowest, unsigned(accepted.n_max_log2))));
+            if (chance(30)) d.flags |= PCP_FLAG_ADAPTIVE;
+            break;
+          }
           default:
             d.flags |= uint16_t(PCP_FLAG_IN_SG | PCP_FLAG_OUT_SG | PCP_FLAG_PUNCTURE);
         }
@@ -705,6 +747,14 @@ class Traffic : public TrafficChecks {
     job.fields_bad = true;
     job.output.push_back({d.out_addr, 16});
     counts.invalid += status == ST_INVALID ? 1 : 0;
+    if (decode && (d.list_size == 16 || d.list_size == 32)) {
+      Wide& wide = counts.wide[d.list_size == 32 ? 1 : 0];
+      Descriptor single = d;
+      single.list_size = 1;
+      single.flags &= uint16_t(~PCP_FLAG_ADAPTIVE);
+      ++wide.invalid;
+      wide.rule += validate(single, true, accepted) == ST_OK ? 1 : 0;
+    }
     submit(decode, d, e, job);
   }
 
@@ -884,6 +934,44 @@ class Traffic : public TrafficChecks {
         const uint64_t end = env.tb.cycle() + 4000000;
         while (!env.dec_expect.empty()) {
           if (env.tb.cycle() > end) fatal("decode jobs did not complete after an abort aimed at patterns");
+          service(32);
+        }
+      }
+    }
+  }
+
+  // Every stream completes a list job at L = 16 and one at L = 32, an adaptive job that retries at
+  // Lmax of 16 or 32, and a Chase job at L or Lmax of 16 or 32 that runs its patterns. The random
+  // draw reaches most of them, and each one still missing gets up to four jobs, one at a time.
+  bool wide_reached(unsigned want) {
+    switch (want) {
+      case 0:
+        return counts.list_ok[4] > 0;
+      case 1:
+        return counts.list_ok[5] > 0;
+      case 2:
+        return counts.wide[0].retries + counts.wide[1].retries > 0;
+      default:
+        return counts.wide[0].chase_ran + counts.wide[1].chase_ran > 0;
+    }
+  }
+
+  void wide_jobs() {
+    lag_until = 0;
+    partial = 0;
+    until_full = false;
+    for (unsigned want = 0; want < 4; ++want) {
+      for (unsigned attempt = 0; attempt < 4 && !wide_reached(want); ++attempt) {
+        const unsigned list_size = want == 0 ? 16 : want == 1 ? 32 : 16u << pick(0, 1);
+        const Mode mode = want == 2 || (want == 3 && chance(50)) ? Mode::adaptive : Mode::list;
+        const Aim aim = want == 2 ? Aim::retry : want == 3 ? Aim::fail : Aim::any;
+        decode_job_random(false, Fault::none, int(mode), aim, list_size);
+        ++counts.wide_added;
+        const Job& job = jobs[order.back()];
+        ring_both();
+        const uint64_t end = env.tb.cycle() + 4000000;
+        while (!job.done) {
+          if (env.tb.cycle() > end) fatal("decode tag %08x at L = %u did not complete", job.tag, list_size);
           service(32);
         }
       }
@@ -1294,6 +1382,7 @@ class Traffic : public TrafficChecks {
       }
       if (n == variant.jobs * 3 / 5) ring_fault();
       if (n == variant.jobs * 9 / 10 && build_accepted().combine_en) writeback_list_fault();
+      if (n == variant.jobs * 17 / 20 && build_accepted().list_en) wide_jobs();
       if (n == variant.jobs * 7 / 10 || (n > 0 && chance(1))) record_fault();
       if (n == variant.jobs * 3 / 4) {
         reset_everything();
@@ -1370,9 +1459,11 @@ class Traffic : public TrafficChecks {
     for (unsigned count : counts.faults) faults += count;
     check(faults > 0, "no error response was injected");
     if (accepted.list_en) {
-      for (unsigned log2 = 1; log2 <= 3; ++log2)
+      for (unsigned log2 = 1; log2 <= 5; ++log2)
         check(counts.list_ok[log2] > 0, "no list decode at L = %u completed OK", 1u << log2);
       check(counts.adaptive_ok > 0 && counts.retries > 0, "no adaptive job completed OK after a retry");
+      check(wide_reached(2), "no adaptive job completed OK after a retry at Lmax of 16 or 32");
+      check(wide_reached(3), "no Chase job at L or Lmax of 16 or 32 completed OK after running patterns");
       check(counts.chase[1] > 0 && counts.chase[2] > 0, "no Chase job completed OK at L above 1 and in adaptive mode");
     }
     check(counts.chase[0] > 0, "no Chase job at L = 1 completed OK");
@@ -1386,21 +1477,31 @@ class Traffic : public TrafficChecks {
       check(counts.list_breaks_seen > 0, "no combining list failed on the write-back's walk");
     }
     check(counts.faulted_aborts > 0, "no abort was aimed at a job with an injected error");
-    std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u at L=2/4/8, adaptive OK %u with %u"
-                " retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record, %u written, %u"
-                " undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u UNSUPPORTED, %u with K off"
-                " the mask; Chase jobs OK %u/%u/%u at L=1, list and adaptive, %u ran patterns, %u passed on one, %u"
-                " ABORTED in them; %u frames aimed at a passing pattern, %u passing in the model; aborts aimed at"
-                " patterns %u without and %u with COMBINE, %u ended in them, %u shown inside them with COMBINE; %u OK"
-                " jobs without COMBINE timed against an earlier abort\n",
+    std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u/%u/%u at L=2/4/8/16/32, adaptive"
+                " OK %u with %u retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record,"
+                " %u written, %u undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u"
+                " UNSUPPORTED, %u with K off the mask; Chase jobs OK %u/%u/%u at L=1, list and adaptive, %u ran"
+                " patterns, %u passed on one, %u ABORTED in them; %u frames aimed at a passing pattern, %u passing in"
+                " the model; aborts aimed at patterns %u without and %u with COMBINE, %u ended in them, %u shown inside"
+                " them with COMBINE; %u OK jobs without COMBINE timed against an earlier abort\n",
                 (unsigned long long)variant.seed, counts.decode, counts.list_ok[0], counts.list_ok[1],
-                counts.list_ok[2], counts.list_ok[3], counts.adaptive_ok, counts.retries, counts.crc_failed,
-                counts.encode, counts.comb, counts.comb_deferred, counts.comb_written, counts.comb_undefined,
-                counts.comb_untouched, counts.comb_inits, counts.comb_longest, counts.invalid, counts.unsupported,
-                counts.k_differs, counts.chase[0], counts.chase[1], counts.chase[2], counts.chase_ran,
-                counts.chase_passed, counts.chase_aborted, counts.chase_biased, counts.chase_biased_pass,
-                counts.pattern_aims[0], counts.pattern_aims[1], counts.pattern_aborted, counts.comb_pattern_aborts,
-                counts.either_timed);
+                counts.list_ok[2], counts.list_ok[3], counts.list_ok[4], counts.list_ok[5], counts.adaptive_ok,
+                counts.retries, counts.crc_failed, counts.encode, counts.comb, counts.comb_deferred,
+                counts.comb_written, counts.comb_undefined, counts.comb_untouched, counts.comb_inits,
+                counts.comb_longest, counts.invalid, counts.unsupported, counts.k_differs, counts.chase[0],
+                counts.chase[1], counts.chase[2], counts.chase_ran, counts.chase_passed, counts.chase_aborted,
+                counts.chase_biased, counts.chase_biased_pass, counts.pattern_aims[0], counts.pattern_aims[1],
+                counts.pattern_aborted, counts.comb_pattern_aborts, counts.either_timed);
+    for (unsigned i = 0; i < 2; ++i) {
+      const Wide& wide = counts.wide[i];
+      std::printf("  L=%u: list/adaptive/Chase queued %u/%u/%u and OK %u/%u/%u, %u adaptive retries and %u Chase jobs"
+                  " running patterns OK, %llu decode cycles OK, %u ABORTED, %u with an injected error, %u combining,"
+                  " %u descriptors INVALID (%u on the list rule alone)\n",
+                  16u << i, wide.queued[wide_list], wide.queued[wide_adaptive], wide.queued[wide_chase],
+                  wide.ok[wide_list], wide.ok[wide_adaptive], wide.ok[wide_chase], wide.retries, wide.chase_ran,
+                  (unsigned long long)wide.cycles, wide.aborted, wide.errored, wide.comb, wide.invalid, wide.rule);
+    }
+    std::printf("  %u jobs at L of 16 or 32 added for reach\n", counts.wide_added);
     std::string fault_line;
     for (int kind = 1; kind < int(Fault::kinds); ++kind)
       fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";
