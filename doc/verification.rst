@@ -893,8 +893,9 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
    * - stimulus
      - content
    * - decode
-     - L = 1 at any N, L = 2, 4 and 8 and adaptive jobs with Lmax = 8 at N
-       up to 4,096 with L·N within N_MAX, random K, E by shortening or
+     - L = 1 at any N, L = 2 to 32 and adaptive jobs with Lmax of 8, 16 and
+       32 at N up to 4,096 with L·N within N_MAX (about 6 % of list draws at
+       each of L = 16 and 32, most of them at N = 32 to 256), random K, E by shortening or
        puncturing, CRC lengths 0 to 24 with random polynomials, reliability,
        shuffled and periodic masks, profile IDs reused with flushes; Chase on
        30 % of the jobs with a CRC up to N = 8,192, T of 1 to 6, P up to 2^T
@@ -1012,6 +1013,16 @@ bounds used are the testbench's reading of the specification (decoding
 starts after the last input beat, and an attempt takes at least its bound),
 and the 64 cycles allowed from a combining job's last read beat to its
 write-back are the testbench's figure.
+
+Adaptive retries and Chase jobs at L = 16 and 32 run on noisy frames that
+the model confirms fail their regular attempts, because a frame aimed at a
+pattern is corrected by so wide a list. Descriptors with L = 16 or 32 past
+the list rule complete INVALID. A stream of the default or nocombine build
+fails when it has no OK list job at L = 16 or at L = 32, no OK adaptive
+retry at Lmax 16 or 32, or no OK Chase job at L = 16 or 32 that ran
+patterns. A missing kind is topped up with up to four forced jobs late in
+the stream before that check, so the check shows that each kind completes,
+not the share that the draws give it.
 
 ``make random-long`` runs the three tests on 16 further suite seeds
 (``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.
