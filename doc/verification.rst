@@ -1285,19 +1285,23 @@ A write response comes only for a write whose last beat has been sent.
      - every write response is taken when it arrives, and at most four
        writes are open
 
-The list manager is proved in the smallest build, N = 32 with 8 lanes, at a
-list size of 4. Node results, candidate metrics and penalties are free. The
+The list manager is proved in the smallest build, N = 32 with 8 lanes, at
+list sizes of 32 (``prove_full``) and 16 (``prove_half``). Node results,
+candidate metrics and penalties are free. The
 sequencer is modelled by rounds: after a start, every active path issues the
 same step once, in path order, and a list phase is commanded only between
 rounds and only while the unit is idle. The pointer property keeps a live bit
 for each path, kind (alpha, left beta, right beta) and stage. A step of path
 p sets p's own bits for what it writes and clears them for every other path
-that points at p's slot there, and a candidate step copies the bits with the
-pointer rows. The survivor order is proved in a task of its own
-(``prove_sort``), and the task for the other properties (``prove_paths``)
-assumes it. A third task (``prove_select``, k-induction with boolector)
-proves that the leaf-slot operands, selected a cycle ahead of each candidate
-load, equal a direct select from the slot registers.
+that points at p's slot there, and the row copy at the end of a list phase
+copies the bits with the pointer rows, so no row may name a freed or
+unwritten slot once the copy has ended. The sorter's outputs are cut free
+in these tasks and their order is assumed. The sorter is proved alone
+(``list_sort``) on 8 candidates with a list of up to 4, in both its short
+and its long pipeline (``prove_small``, k-induction with bitwuzla). The same
+proof on 64 candidates at L = 32 did not finish within 600 s and is not run
+by ``make formal``. The leaf-slot operands selected a cycle ahead of each
+candidate load are checked by an assertion in simulation only.
 
 .. list-table::
    :header-rows: 1
@@ -1517,18 +1521,18 @@ on 8 cores that carried a load of about 14.
      - smtbmc with yices
      - k-induction, 3
      - 22 s
-   * - ``list`` prove_sort
-     - smtbmc with yices
-     - k-induction, 2
-     - 251 s
-   * - ``list`` prove_paths
-     - smtbmc with yices
+   * - ``list`` prove_full
+     - smtbmc with bitwuzla
      - k-induction, 3
-     - 14 s
-   * - ``list`` prove_select
-     - smtbmc with boolector
+     - 197 s
+   * - ``list`` prove_half
+     - smtbmc with bitwuzla
+     - k-induction, 3
+     - 113 s
+   * - ``list_sort`` prove_small
+     - smtbmc with bitwuzla
      - k-induction, 2
-     - 8 s
+     - about 330 s
    * - ``llr_fe`` prove
      - smtbmc with yices
      - k-induction, 4
