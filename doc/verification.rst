@@ -250,8 +250,10 @@ active path with one to four beats a path, raises the pointer update on a
 path's first beat, returns each node result 12 cycles after the path's last
 beat and raises the list command on the last beat of the last path. The next
 step is issued in the cycle in which the list phase must have ended, and the
-expected outputs come from a C++ model of the unit contract built on the
-list rules of the reference model.
+expected outputs come from the testbench's own C++ model of the unit
+contract, written from the list rules of the decoder specification. It runs
+list sizes up to 32, rate-1 and SPC leaves with 31 candidate steps, tied
+metrics, the row copy and aborts in every cycle of a step and of the copy.
 
 Every cycle ``busy_o`` must match the phase window. Outside a phase,
 ``active_o``, the pointer rows and records of the active paths and the flip
