@@ -53,7 +53,7 @@ template <class W>
 void put_job(W& w, unsigned lsb, const JobFields& j) {
   const std::pair<unsigned, uint64_t> fields[] = {
       {64, j.comb_addr}, {64, j.out_addr}, {64, j.in_addr}, {64, j.mask_addr}, {16, j.profile_id},
-      {4, j.list_size},  {16, j.flags},    {24, j.crc_init}, {24, j.crc_poly}, {5, j.crc_len},
+      {6, j.list_size},  {16, j.flags},    {24, j.crc_init}, {24, j.crc_poly}, {5, j.crc_len},
       {16, j.e},         {16, j.k},        {4, j.n_log2},    {32, j.tag},      {16, j.ring_index},
       {3, j.id}};
   unsigned pos = lsb;
@@ -69,7 +69,7 @@ JobFields get_job(const W& w, unsigned lsb) {
   uint64_t* dst[] = {&j.comb_addr, &j.out_addr, &j.in_addr, &j.mask_addr, &j.profile_id, &j.list_size,
                      &j.flags,     &j.crc_init, &j.crc_poly, &j.crc_len,  &j.e,          &j.k,
                      &j.n_log2,    &j.tag,      &j.ring_index, &j.id};
-  const unsigned widths[] = {64, 64, 64, 64, 16, 4, 16, 24, 24, 5, 16, 16, 4, 32, 16, 3};
+  const unsigned widths[] = {64, 64, 64, 64, 16, 6, 16, 24, 24, 5, 16, 16, 4, 32, 16, 3};
   unsigned pos = lsb;
   for (int i = 0; i < 16; i++) {
     *dst[i] = get_bits(w, pos, widths[i]);
