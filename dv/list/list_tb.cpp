@@ -565,6 +565,19 @@ class Bench {
         fail("row %d (alpha/bl/br by stage from the top) %s, expected %s", p, seen.c_str(), expected.c_str());
       }
     }
+    // a path that has not been active in this job keeps the pointers of its start, every stage on its own slot,
+    // because only survivors' rows are copied and only active paths issue steps
+    for (int p = model_.active; p < kListMax && rows_known_; ++p) {
+      for (int s = 0; s < kStages; ++s) {
+        const int br = int(get_bits(dut_->ptr_o, p * kRowW + s * kPathW, kPathW));
+        const int bl = int(get_bits(dut_->ptr_o, p * kRowW + (kStages + s) * kPathW, kPathW));
+        const int alpha = int(get_bits(dut_->ptr_o, p * kRowW + (2 * kStages + s) * kPathW, kPathW));
+        if (br != p || bl != p || alpha != p) {
+          fail("inactive row %d at stage %d names %d/%d/%d, expected its own slot", p, s, alpha, bl, br);
+          break;
+        }
+      }
+    }
     for (int p = 0; p < model_.active; ++p) {
       const uint32_t flips = uint32_t(get_bits(dut_->rec_o, p * kRecW, kLrbMax));
       const int src = int(get_bits(dut_->rec_o, p * kRecW + kLrbMax, kPathW));
