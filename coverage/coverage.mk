@@ -4,7 +4,7 @@ COV_PYTHON ?= python3
 # $(COV_BUILD). The two longest come first.
 COV_RUNS := top/default data/default $(filter-out top/default,$(BUILDS:%=top/%)) data/pnr $(DATA_REDUCED:%=data/%) \
   core/default core/pnr $(ENC_CONFIGS:%=enc/%) prof/vl-default prof/vl-pnr dma/vl-default dma/vl-nocombine \
-  list/default list/pnr
+  list/default list/pnr list/ptr-default list/ptr-pnr
 
 # the files whose change makes a run's data stale
 COV_SOURCES := -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' -o -name '*.mk' \
