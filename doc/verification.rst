@@ -291,6 +291,55 @@ random positions inside the node.
 A failing job prints its name, the seed (``LIST_SEED``) and its first
 mismatches with the cycle, the value seen and the value expected.
 
+The same target runs ``dv/list/ptr_tb.cpp`` on ``pcp_list_ptr`` alone, in
+both builds. Inside ``pcp_list`` every row at or past ``rows_i`` is its own
+origin, so a copy that wrote such a row would not be seen there. The unit's
+registers start from random values, which the first reset must clear. The
+testbench keeps its own reference of the pointer table, written from the
+ports. A start points every stage of row p at slot p, and a set points the
+columns that its op writes at stage − 1 of its path at that path. A copy
+gives each row below ``rows_i`` the pointers of its origin as they were
+before the cycle, the whole row for ``copy_row_i`` and the stages s with
+s mod 4 equal to ``group_i`` for ``copy_col_i``. No other row changes. The
+stimulus keeps to the unit's assertions (no set or start during a copy,
+``rows_i`` from 1 to 32, and at most 8 rows with origins below 8 for
+``copy_row_i``). In three copies of four the rows at or past ``rows_i``
+name random origins, and in the rest their own. The whole table is
+compared with the reference in every cycle, and after each complete copy
+every row is compared with the row that its origin held before the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - case
+     - stimulus
+   * - ``reset_clears``
+     - asynchronous resets between sets and copies, held over three edges
+       with every command raised, each followed by a start
+   * - ``set_ops``
+     - every op at every stage of every path, on rows that copies have
+       filled from other slots, with sets that are not valid in between,
+       then a start
+   * - ``copy_row_short``
+     - whole-row copies at every ``rows_i`` from 1 to 8, back to back and
+       between sets, some of them permutations of the rows
+   * - ``copy_col_groups``
+     - column copies at every ``rows_i`` from 1 to 32, with the groups in
+       order, shuffled, or stopped after one to three groups as an abort
+       leaves them
+   * - ``inactive_rows_held``
+     - both copies at every ``rows_i`` they allow, after a start that leaves
+       every row distinct, with every row at or past ``rows_i`` naming
+       another row as its origin
+   * - ``random_ops``
+     - 40,000 random operations (8,000 in the reduced build): starts, sets,
+       idle cycles, both copies and copies of a single group
+
+Each case prints ``[PASS]`` with its checks and cycles, or ``[FAIL]`` with
+the seed and its first mismatches. ``make test-list CASES=...`` runs the
+named cases of this testbench alone, in the default build.
+
 Accuracy
 --------
 
@@ -1588,7 +1637,8 @@ longest first, and each test writes a coverage file of its own. Every other suit
        traffic seed each, on the reduced top-level models
    * - ``core``, ``enc``, ``list``
      - the decode core, encoder and list manager testbenches at the default
-       and the layout geometry
+       and the layout geometry, and for ``list`` also the pointer table
+       testbench (``list/ptr-default``, ``list/ptr-pnr``)
    * - ``prof``, ``dma``
      - the profile compiler and DMA testbenches, which make test compiles
        with the simulator, compiled with Verilator on the default and layout
@@ -1666,8 +1716,8 @@ completion record beats held by the DMA.
 ``make mutants`` applies each deliberate fault of ``dv/mutants/mutants.tsv``
 to a copy of the repository and runs the test named in its row, which must
 fail with its closing line printed. A row names a suite, and for the suites
-whose harness runs tests by name (``test-data``, ``test-top``, ``test-dma``
-and ``test-prof``) also the cases that kill the fault and a cycle limit for
+whose harness runs tests by name (``test-data``, ``test-top``, ``test-dma``,
+``test-prof`` and the pointer table testbench of ``test-list``) also the cases that kill the fault and a cycle limit for
 each case (``test-data:decode_small:400000``). Such a run builds only the
 default configuration, and the testbench stops a case at its limit, which
 counts as a failure. The limits are about four times the cycles that the
