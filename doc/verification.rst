@@ -274,18 +274,27 @@ random positions inside the node.
    * - leaf kinds
      - REP and leaf IF chains that take A from 1 to L, rate-1 of 2 to 256
        and SPC of 4 to 256 each repeated, rate-0 results between forks, at
-       L = 2, 4 and 8
+       L = 2, 4, 8, 16 and 32
+   * - forking roots
+     - SPC, rate-1 and REP-then-SPC roots at L = 16 and 32, where path 0
+       alone runs the node step and every survivor takes its whole row
+   * - trailing rate-0
+     - N = 32 with K = 1 and u_0 the information bit, whose trailing rate-0 leaves reorder the
+       paths after the only fork, at L = 2, 16 and 32
    * - ties
-     - L = 8 with every result zero, and with every result saturated so that
-       every metric reaches 65,535
+     - every result zero, and every result saturated so that every metric
+       reaches 65,535, at L = 8, 16 and 32
    * - back to back
-     - twelve forking leaves of one beat a path, each issued in the cycle
-       the previous phase ends
+     - forking leaves of one beat a path, each issued in the cycle the
+       previous phase ends
    * - abort
      - abort in every candidate step of a rate-1 phase at L = 8 and in every
-       cycle of a REP step, then a rate-0 result that must be ignored
+       cycle of a REP step, then a rate-0 result that must be ignored; at
+       L = 16 and 32 in every cycle of the first, a middle and the last
+       candidate step, of the row copy and of the wait
    * - schedules
-     - 48 compiled random masks of 32 to 256 bits at random L (12 in the
+     - 60 compiled random masks of 32 to 256 bits at random L up to 32 (15 in
+       the reduced build), and three of N = 1,024 at L = 16 and 32 (one in the
        reduced build), REP-SPC expanded as the sequencer does it
 
 A failing job prints its name, the seed (``LIST_SEED``) and its first
