@@ -29,9 +29,46 @@ ChaseFrame chase_frame(const std::vector<uint8_t>& frozen, const Descriptor& d, 
   fatal("%s: no frame in 2000 where a pattern above 0 passes", name("chase search", d).c_str());
 }
 
+struct ListFrame {
+  std::vector<uint8_t> codeword;
+  std::vector<uint8_t> input;
+  DecodeJob model;
+};
+
+Descriptor with_list(Descriptor d, int list_size) {
+  d.list_size = uint8_t(list_size);
+  return d;
+}
+
+// noisy frames until L = 1 and half the list both miss the sent codeword and the whole list finds it with its
+// CRC, so that the result needs paths ranked in the lower half of the list
+ListFrame list_frame(const std::vector<uint8_t>& frozen, const Descriptor& d, double ebn0_db, uint64_t seed) {
+  Rng search(seed);
+  const double rate = double(d.k - d.crc_len) / d.e;
+  const std::vector<uint8_t> mask = pack_bits(frozen);
+  for (int trial = 0; trial < 2000; ++trial) {
+    std::vector<uint8_t> payload(size_t(d.k - d.crc_len));
+    for (auto& bit : payload) bit = search.next() & 1;
+    ListFrame f;
+    f.codeword = encode_codeword(attach_crc(payload, d.crc_len, d.crc_poly, d.crc_init), frozen);
+    f.input = transmitted(awgn(f.codeword, ebn0_db, rate, search.next()), d.e, false);
+    f.model = decode_job(d, 0, mask, f.input, {}, build());
+    const std::vector<uint8_t> sent = d.flags & PCP_FLAG_OUT_CODEWORD ? pack_bits(f.codeword) : pack_bits(payload);
+    if (f.model.record.status != ST_OK || !(f.model.record.flags & CPL_CRC_OK) || f.model.codeword != f.codeword ||
+        f.model.output != sent || f.model.record.list_used != d.list_size)
+      continue;
+    if (decode_job(with_list(d, 1), 0, mask, f.input, {}, build()).codeword == f.codeword) continue;
+    if (decode_job(with_list(d, d.list_size / 2), 0, mask, f.input, {}, build()).codeword == f.codeword) continue;
+    return f;
+  }
+  fatal("%s: no frame in 2000 that L = 1 and L = %d miss and the list finds", name("list search", d).c_str(),
+        d.list_size / 2);
+}
+
 }  // namespace
 
-// a decode at L = 1, a noisy list decode at L = 4 and a Chase job whose pattern passes, each against the model
+// a decode at L = 1, a noisy list decode at L = 4, a Chase job whose pattern passes, and noisy list decodes at
+// L = 32 and N = 128 and at L = 16 and N = 256 that the halved list would miss, each against the model
 PCP_TEST(gates_list_decode) {
   DataEnv env(AxiMemConfig::fast());
   env.power_on();
@@ -55,11 +92,45 @@ PCP_TEST(gates_list_decode) {
         f.model.record.attempts, f.model.record.flags, pattern);
   env.decode(frozen, chase, f.input, true, name("gate-level chase", chase));
   const uint32_t chase_tag = env.next_tag - 1;
+
+  // the longest frames that L = 32 and L = 16 allow in this build, the second returning its codeword
+  struct ListJob {
+    int n;
+    int k;
+    int crc_len;
+    uint16_t flags;
+    int list_size;
+    uint64_t seed;
+  };
+  const ListJob list_jobs[] = {{7, 64, 16, 0, 32, 0x6A7E32}, {8, 128, 11, PCP_FLAG_OUT_CODEWORD, 16, 0x6A7E16}};
+  std::map<uint32_t, int> list_tags;
+  for (const ListJob& job : list_jobs) {
+    const std::vector<uint8_t> list_frozen = frozen_bhattacharyya(job.n, job.k, 2.0);
+    const Descriptor d = code_desc(job.n, job.k, 1 << job.n, job.crc_len, job.flags, job.list_size);
+    check(job.list_size << job.n == 1 << build().n_max_log2, "%s: L times N is not the build's largest",
+          name("gate-level list", d).c_str());
+    const ListFrame frame = list_frame(list_frozen, d, 1.5, job.seed);
+    env.decode(list_frozen, d, frame.input, true, name("gate-level list", d));
+    list_tags[env.next_tag - 1] = job.list_size;
+    note("%s: bound %llu cycles", name("gate-level list", d).c_str(), (unsigned long long)frame.model.bound);
+  }
+
+  const size_t jobs = 3 + std::size(list_jobs);
   env.finish(kLimit);
-  check(env.records.size() == 3, "gate-level decode: %zu completion records, expected 3", env.records.size());
+  check(env.records.size() == jobs, "gate-level decode: %zu completion records, expected %zu", env.records.size(),
+        jobs);
 
   bool seen = false;
   for (const auto& record : env.records) {
+    const auto list = list_tags.find(record.c.tag);
+    if (list != list_tags.end()) {
+      check(record.c.status == ST_OK && (record.c.flags & CPL_CRC_OK) && record.c.list_used == list->second &&
+                record.c.attempts == 1,
+            "gate-level list tag %08x: STATUS %s flags %02x LIST_USED %u ATTEMPTS %u, expected OK, CRC_OK, %d and 1",
+            record.c.tag, status_name(record.c.status).c_str(), record.c.flags, record.c.list_used,
+            record.c.attempts, list->second);
+      list_tags.erase(list);
+    }
     if (record.c.tag != chase_tag) continue;
     seen = true;
     check(record.c.status == ST_OK && (record.c.flags & CPL_CRC_OK) && record.c.chase == chase_byte &&
@@ -69,5 +140,6 @@ PCP_TEST(gates_list_decode) {
           pattern + 2);
   }
   check(seen, "gate-level chase: no record of tag %08x", chase_tag);
+  check(list_tags.empty(), "gate-level list: %zu jobs without a record", list_tags.size());
   note("gate-level chase: pattern %d of %d passed", pattern, 1 << t);
 }
