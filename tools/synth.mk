@@ -112,12 +112,14 @@ $(PNR_TOP_DIR)/$(TOP).v: $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*/*.sv rtl/*/
 	@! grep -F '[FLOW-042]' $(PNR_TOP_DIR)/synth.log
 	mv $@.tmp $@
 
-# gate-level runs of that netlist with the kit's cell models: one top-level test with a list
-# decode at L = 4 and a Chase job, from random register values, and a start from unknown state
-# that must leave reset with every handshake and interrupt output known
+# gate-level runs of that netlist with the kit's cell models: one top-level test from random register
+# values, with decodes at L = 1 and 4, a Chase job, and list decodes at L = 32 (N = 128) and
+# L = 16 (N = 256) on frames that half the list would miss, and a start from unknown state that
+# must leave reset with every handshake and interrupt output known
 GATE_CELLS  := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GATE_MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
 GATE_TB_CPP  = $(TOP_TB_CPP) dv/gates/test_gates.cpp
+GATE_TB_DEPS = $(GATE_TB_CPP) $(wildcard dv/common/*.h dv/top/*.h dv/data/*.h) dv/model/pcp_model.h sw/pcp_regs.h
 GATE_TEST   ?= gates_list_decode
 
 .PHONY: gates gates-top gates-reset-x
@@ -129,11 +131,11 @@ gates-reset-x: $(PNR_TOP_DIR)/$(TOP).v
 	@tail -n 3 $(PNR_TOP_DIR)/reset_x.log
 	@grep -qE '^reset-x: [0-9]+ passed, 0 failed$$' $(PNR_TOP_DIR)/reset_x.log
 
-$(PNR_TOP_DIR)/sim/Vpcp_top: $(PNR_TOP_DIR)/$(TOP).v $(GATE_TB_CPP)
+$(PNR_TOP_DIR)/sim/Vpcp_top: $(PNR_TOP_DIR)/$(TOP).v $(GATE_TB_DEPS)
 	@mkdir -p $(PNR_TOP_DIR)/sim
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	  --x-initial unique --timescale 1ns/1ps --top-module pcp_top $(DEFINES_pnr) $(GATE_CELLS) $(GATE_MACROS) $< \
-	  -CFLAGS "$(call top_cflags,pnr) -I$(CURDIR)/dv/data" $(addprefix $(CURDIR)/,$(GATE_TB_CPP)) \
+	  -CFLAGS "$(call data_cflags,$(DEFINES_pnr)) -O1" $(addprefix $(CURDIR)/,$(GATE_TB_CPP)) \
 	  --Mdir $(PNR_TOP_DIR)/sim/obj -o ../Vpcp_top > $(PNR_TOP_DIR)/sim/build.log 2>&1 || \
 	  { tail -n 40 $(PNR_TOP_DIR)/sim/build.log; exit 1; }
 
