@@ -1236,6 +1236,69 @@ does not wait for the selector equal to the bound. The default build of
 machine after its build. Its three random traffic tests take about 40 seconds of
 one core when run alone.
 
+Gate-level test
+---------------
+
+``make gates`` synthesizes the reduced top of the layout configuration (16
+lanes, N_MAX of 4,096) into one netlist and runs it in two testbenches with
+the ASAP7 cell models and the behavioural models of the memory macros. The
+cell models carry no delays, so these runs check the logic of the netlist and
+its start from reset, not its timing.
+
+The first testbench is the top-level C++ harness built on the netlist, with
+every register starting from a random value. It runs ``gates_list_decode``
+(``dv/gates/test_gates.cpp``), which queues the five decode jobs below on one
+ring and compares every output byte and every completion record field with
+the model, as the data tests do. Every mask is the Bhattacharyya construction
+designed at 2.0 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - job
+     - frame
+   * - (128, 48) with an 11-bit CRC at L = 1
+     - noisy, 2.0 dB
+   * - (128, 48) with an 11-bit CRC at L = 4
+     - noisy, 2.0 dB
+   * - (128, 48) with an 11-bit CRC at L = 1, Chase with T = 3 and P = 8
+     - noisy, 2.0 dB; the regular attempt fails and a pattern above 0
+       passes with the sent codeword
+   * - (128, 64) with a 16-bit CRC at L = 32
+     - noisy, 1.5 dB; L = 1 and L = 16 miss the sent codeword and L = 32
+       returns it with CRC_OK
+   * - (256, 128) with an 11-bit CRC at L = 16, codeword output
+     - noisy, 1.5 dB; L = 1 and L = 8 miss the sent codeword and L = 16
+       returns it with CRC_OK
+
+L·N of the two list jobs is 4,096, the largest that the configuration
+accepts. The frames of the Chase and list jobs are found by running the model
+on seeded noisy frames until one meets the condition in the table, so every
+run decodes the same frames. Because the halved list misses the sent
+codeword, the result of each list job depends on paths ranked in the lower
+half of its list. Beyond the comparison with the model, the test checks that
+the model's records of these jobs show what the table asks. The block's
+records of the list jobs must show CRC_OK, one attempt and LIST_USED of 32
+and 16, and that of the Chase job CRC_OK, the passing pattern and two more
+attempts than the pattern's number.
+
+The second testbench (``dv/gates/pcp_reset_x_tb.sv``) runs the netlist from
+X in the four-state simulator. Reset is held for 8 cycles with every input
+idle, and the run fails if a handshake output or ``irq_o`` is unknown in any
+of the 64 cycles after its release.
+
+In the last run, on the RTL of this tree, synthesis gave 909,046 cells, of
+them 188,107 registers and 47 fakeregfile_128x64 macros, and met the 3.0 ns
+clock by 3 ps by its own estimate. The test passed with 74 checks in 6,249
+cycles, the same count as the RTL of the layout configuration gives for the
+same seed, and the start from X passed all 64 checks. On 2 cores of a shared
+machine the whole target took 248 s: synthesis 164 s, the start from X 6 s,
+the harness build 65 s with the compiler cache of an earlier build (101 s
+without it) and the test 11 s. In a copy of that netlist with one bit of list slot 31's
+path metric held at a constant, the L = 32 job ended with CRC_OK clear and a
+wrong output, and the other four jobs still passed.
+
 Proofs, coverage and mutants
 ----------------------------
 
