@@ -35,6 +35,18 @@ set_design_rules -same_polarity
 set_thread_count $::env(SYNTH_THREADS)
 read_sdc $sdc
 
+# instances of modules are objects only before synthesis, and their paths then are those of the
+# netlist, so each unit is found here by its module, also where it lies below the top's level
+foreach unit $units {
+  set places($unit) {}
+  foreach instance [get_cells -quiet -hierarchical -filter "ref_name == $unit" *] {
+    lappend places($unit) [get_full_name $instance]
+  }
+  if {[llength $places($unit)] == 0} {
+    error "no instance of $unit"
+  }
+}
+
 # the margin is added to the 100 ps setup uncertainty of the constraints, for this build only
 if {$::env(SYNTH_MARGIN) != 0} {
   set_clock_uncertainty -setup [expr {100 + $::env(SYNTH_MARGIN)}] [all_clocks]
@@ -53,7 +65,10 @@ report_results
 # worst endpoints of each unit at the clock of the constraints, by the plain timer, which buffers
 # no net and repairs nothing, so its slacks fall below those of the estimate
 foreach unit $units {
-  set cells [get_cells -quiet u_[string range $unit 4 end]/*]
+  set cells {}
+  foreach place $places($unit) {
+    lappend cells {*}[get_cells -quiet $place/*]
+  }
   if {[llength $cells] == 0} {
     error "no cells of $unit"
   }
