@@ -26,23 +26,37 @@ inline const uint32_t* port_words(const T& port) {
   }
 }
 
+// ports of up to 64 bits are plain integers of their own width, and are written as such
 template <class T>
 inline void put_bits(T& port, unsigned lsb, unsigned width, uint64_t value) {
-  uint32_t* words = port_words(port);
-  for (unsigned i = 0; i < width; i++) {
-    const unsigned bit = lsb + i;
-    const uint32_t mask = 1u << (bit % 32);
-    words[bit / 32] = ((value >> i) & 1) ? (words[bit / 32] | mask) : (words[bit / 32] & ~mask);
+  if constexpr (std::is_integral_v<T>) {
+    for (unsigned i = 0; i < width; i++) {
+      const T mask = T(T(1) << (lsb + i));
+      port = ((value >> i) & 1) ? T(port | mask) : T(port & T(~mask));
+    }
+  } else {
+    uint32_t* words = port_words(port);
+    for (unsigned i = 0; i < width; i++) {
+      const unsigned bit = lsb + i;
+      const uint32_t mask = 1u << (bit % 32);
+      words[bit / 32] = ((value >> i) & 1) ? (words[bit / 32] | mask) : (words[bit / 32] & ~mask);
+    }
   }
 }
 
 template <class T>
 inline uint64_t get_bits(const T& port, unsigned lsb, unsigned width) {
-  const uint32_t* words = port_words(port);
   uint64_t value = 0;
-  for (unsigned i = 0; i < width; i++) {
-    const unsigned bit = lsb + i;
-    value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+  if constexpr (std::is_integral_v<T>) {
+    for (unsigned i = 0; i < width; i++) {
+      value |= uint64_t((uint64_t(port) >> (lsb + i)) & 1) << i;
+    }
+  } else {
+    const uint32_t* words = port_words(port);
+    for (unsigned i = 0; i < width; i++) {
+      const unsigned bit = lsb + i;
+      value |= uint64_t((words[bit / 32] >> (bit % 32)) & 1) << i;
+    }
   }
   return value;
 }
