@@ -501,6 +501,38 @@ The points of the L = 4 rows draw the same frames as the rows without
 Chase, and the FER without Chase crosses 10⁻² at the same Eb/N0 as in the
 table above.
 
+The rows of list sizes 16 and 32 use the same CRC-11 and the same
+floating-point list decoder with 16 or 32 paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code (CRC-11)
+     - L
+     - FER 10⁻², fixed point
+     - FER 10⁻², floating point
+     - gap
+   * - (2048, 1723)
+     - 16
+     - 3.45 dB
+     - 3.43 dB
+     - 0.02 dB
+   * - (1024, 512)
+     - 32
+     - 1.61 dB
+     - 1.60 dB
+     - 0.01 dB
+   * - (1024, 860)
+     - 32
+     - 3.48 dB
+     - 3.45 dB
+     - 0.03 dB
+
+Every figure of this section is from one run of ``make accuracy`` with
+``ACCURACY_JOBS=4`` on four cores of a machine shared with other jobs. Its
+16 rows passed in 3,796 s, the longest, (1024, 860) at L = 32, taking
+3,361 s, and the rows 14,867 s in all.
+
 Top-level data tests
 --------------------
 
