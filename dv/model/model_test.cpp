@@ -86,6 +86,54 @@ bool reencode_ok(const std::vector<uint8_t>& codeword, const std::vector<uint8_t
   return true;
 }
 
+// a mask of length positions, each frozen with a random density of 1/8 to 7/8, and never all frozen
+std::vector<uint8_t> random_mask(int length, Rng& rng) {
+  std::vector<uint8_t> frozen(length);
+  const uint32_t density = 1 + rng.below(7);
+  for (auto& bit : frozen) bit = rng.below(8) < density;
+  if (mask_weight(frozen) == 0) frozen[length - 1] = 0;
+  return frozen;
+}
+
+// the codeword of random information bits, without the systematic encoding
+std::vector<uint8_t> random_codeword(const std::vector<uint8_t>& frozen, Rng& rng) {
+  std::vector<uint8_t> u(frozen.size(), 0);
+  for (int position : info_positions(frozen)) u[position] = rng.next() & 1;
+  return polar_transform(u);
+}
+
+// the (1024, 512) code with the 11-bit CRC of the job tests
+Descriptor crc11_descriptor() {
+  Descriptor desc;
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  return desc;
+}
+
+// a frame of that code whose LLRs all have magnitude 20
+struct JobFrame {
+  std::vector<uint8_t> frozen;
+  std::vector<uint8_t> records;
+  std::vector<uint8_t> payload;
+  std::vector<uint8_t> codeword;
+  std::vector<uint8_t> bytes;
+};
+
+JobFrame job_frame(uint64_t seed) {
+  JobFrame frame;
+  frame.frozen = frozen_bhattacharyya(10, 512, 2.0);
+  frame.records = compile_profile(frame.frozen);
+  Rng rng(seed);
+  frame.payload = random_bits(501, rng);
+  frame.codeword = encode_codeword(attach_crc(frame.payload, 11, 0x621, 0), frame.frozen);
+  frame.bytes.resize(1024);
+  for (int i = 0; i < 1024; ++i) frame.bytes[i] = uint8_t(int8_t(frame.codeword[i] ? -20 : 20));
+  return frame;
+}
+
 void test_records() {
   check(compile_profile(mask_from("FFFIIIII")) == std::vector<uint8_t>({0, 3, 2}), "records (8,5)");
   check(compile_profile(mask_from("FFFIFIII")) == std::vector<uint8_t>({5}), "records REP-SPC root");
@@ -328,15 +376,8 @@ void test_random_masks() {
   for (int trial = 0; trial < 300; ++trial) {
     const int n = 5 + rng.below(8);
     const int length = 1 << n;
-    std::vector<uint8_t> frozen(length);
-    const uint32_t density = 1 + rng.below(7);
-    for (auto& bit : frozen) bit = rng.below(8) < density;
-    if (mask_weight(frozen) == 0) frozen[length - 1] = 0;
-    const std::vector<uint8_t> u_info = random_bits(mask_weight(frozen), rng);
-    std::vector<uint8_t> u(length, 0);
-    const std::vector<int> positions = info_positions(frozen);
-    for (size_t j = 0; j < positions.size(); ++j) u[positions[j]] = u_info[j];
-    const std::vector<uint8_t> codeword = polar_transform(u);
+    const std::vector<uint8_t> frozen = random_mask(length, rng);
+    const std::vector<uint8_t> codeword = random_codeword(frozen, rng);
     std::vector<int8_t> llrs(length);
     for (int i = 0; i < length; ++i) llrs[i] = int8_t((codeword[i] ? -1 : 1) * int(1 + rng.below(31)));
     exact = exact && decode_l1(front_end(llrs, n, length, false), compile_profile(frozen), n) == codeword;
@@ -570,48 +611,56 @@ void test_list_ties() {
         "candidate steps per leaf");
 }
 
-void test_list_noiseless() {
-  Rng rng(4242);
+// constructed codes of N = 32 to 2^n_max, each decoded at the list sizes whose L·N is within 32,768,
+// with random magnitudes and with saturated ones
+struct Noiseless {
   int frames = 0;
   bool exact = true;
   bool zero_metric = true;
-  for (int n = 5; n <= 12; ++n) {
+};
+
+Noiseless noiseless_lists(Rng& rng, int n_max, std::initializer_list<int> list_sizes) {
+  Noiseless result;
+  for (int n = 5; n <= n_max; ++n) {
     const int length = 1 << n;
     const int ks[] = {1, 2, length / 4, length / 2, 7 * length / 8, length - 1, length};
     for (int k : ks) {
       const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 2.0);
       const std::vector<uint8_t> records = compile_profile(frozen);
       const std::vector<uint8_t> codeword = encode_codeword(random_bits(k, rng), frozen);
-      for (int list_size : {2, 4, 8}) {
+      for (int list_size : list_sizes) {
+        if (list_size * length > 32768) continue;
         for (int magnitude : {0, 31}) {
           std::vector<int8_t> channel(length);
           for (int i = 0; i < length; ++i) {
             const int value = magnitude ? magnitude : int(1 + rng.below(31));
             channel[i] = int8_t(codeword[i] ? -value : value);
           }
-          const ListResult result = decode_list(channel, records, n, list_size);
-          ++frames;
-          exact = exact && result.codewords[0] == codeword;
-          zero_metric = zero_metric && result.metrics[0] == 0;
+          const ListResult list = decode_list(channel, records, n, list_size);
+          ++result.frames;
+          result.exact = result.exact && list.codewords[0] == codeword;
+          result.zero_metric = result.zero_metric && list.metrics[0] == 0;
         }
       }
     }
   }
-  check(exact, "noiseless frames decode exactly at L = 2, 4, 8, N 32 to 4096 (" + std::to_string(frames) + " frames)");
-  check(zero_metric, "noiseless frames end with metric 0 on rank 0");
+  return result;
+}
+
+void test_list_noiseless() {
+  Rng rng(4242);
+  const Noiseless noiseless = noiseless_lists(rng, 12, {2, 4, 8});
+  check(noiseless.exact, "noiseless frames decode exactly at L = 2, 4, 8, N 32 to 4096 (" +
+                             std::to_string(noiseless.frames) + " frames)");
+  check(noiseless.zero_metric, "noiseless frames end with metric 0 on rank 0");
 
   // random masks exercise every leaf kind in the pointer shadow
   bool random_exact = true;
   for (int trial = 0; trial < 120; ++trial) {
     const int n = 5 + rng.below(6);
     const int length = 1 << n;
-    std::vector<uint8_t> frozen(length);
-    const uint32_t density = 1 + rng.below(7);
-    for (auto& bit : frozen) bit = rng.below(8) < density;
-    if (mask_weight(frozen) == 0) frozen[length - 1] = 0;
-    std::vector<uint8_t> u(length, 0);
-    for (int position : info_positions(frozen)) u[position] = rng.next() & 1;
-    const std::vector<uint8_t> codeword = polar_transform(u);
+    const std::vector<uint8_t> frozen = random_mask(length, rng);
+    const std::vector<uint8_t> codeword = random_codeword(frozen, rng);
     std::vector<int8_t> channel(length);
     for (int i = 0; i < length; ++i) channel[i] = int8_t((codeword[i] ? -1 : 1) * int(1 + rng.below(31)));
     const int list_size = 2 << rng.below(3);
@@ -653,28 +702,37 @@ void test_list_invariants() {
 }
 
 // a wrong path that passes a short CRC ahead of the sent codeword wins the selection
-void test_list_crc_selection() {
+// the first seed of a (32, 12) frame with a 2-bit CRC whose first passing rank, at min_rank or below it, is a
+// wrong path ahead of the sent codeword, and the job of that frame
+struct WrongPass {
+  uint64_t seed = 0;
+  DecodeJob job;
+  std::vector<uint8_t> passing;
+  std::vector<uint8_t> sent;
+};
+
+WrongPass wrong_path_first(int list_size, int min_rank) {
   const int n = 5;
   const int k = 12;
   const int crc_len = 2;
   const uint32_t poly = 0x3;
   const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 1.0);
+  const std::vector<uint8_t> records = compile_profile(frozen);
   Descriptor desc;
   desc.n_log2 = n;
-  desc.list_size = 8;
+  desc.list_size = uint8_t(list_size);
   desc.k = k;
   desc.e = 32;
   desc.crc_len = crc_len;
   desc.crc_poly = poly;
   desc.flags = FLAG_OUT_CODEWORD;
-  uint64_t found = 0;
-  bool selected = false;
-  for (uint64_t seed = 1; seed < 5000 && !found; ++seed) {
+  WrongPass found;
+  for (uint64_t seed = 1; seed < 5000; ++seed) {
     Rng rng(seed);
     const std::vector<uint8_t> payload = random_bits(k - crc_len, rng);
     const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
     const std::vector<int8_t> bytes = quantize(bpsk_awgn(codeword, 1.0, double(k - crc_len) / 32, rng), 8.0);
-    const ListResult list = decode_list(front_end(bytes, n, 32, false), compile_profile(frozen), n, 8);
+    const ListResult list = decode_list(front_end(bytes, n, 32, false), records, n, list_size);
     int sent_rank = -1;
     int first_pass = -1;
     for (size_t r = 0; r < list.codewords.size(); ++r) {
@@ -684,33 +742,30 @@ void test_list_crc_selection() {
       if (attach_crc(bits, crc_len, poly, 0) == info && first_pass < 0) first_pass = int(r);
       if (list.codewords[r] == codeword && sent_rank < 0) sent_rank = int(r);
     }
-    if (first_pass < 0 || sent_rank <= first_pass) continue;
-    found = seed;
-    const DecodeJob job =
-        decode_job(desc, 0, pack_bits(frozen), std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
-    selected = job.modelled && job.record.flags == 1 && job.output == pack_bits(list.codewords[first_pass]) &&
-               job.output != pack_bits(codeword);
+    if (first_pass < min_rank || sent_rank <= first_pass) continue;
+    found.seed = seed;
+    found.job = decode_job(desc, 0, pack_bits(frozen), std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
+    found.passing = list.codewords[first_pass];
+    found.sent = codeword;
+    break;
   }
-  if (found) std::printf("  wrong path ahead of the sent codeword at seed %llu\n", (unsigned long long)found);
-  check(found != 0, "a wrong path passes the CRC ahead of the sent codeword");
+  return found;
+}
+
+void test_list_crc_selection() {
+  const WrongPass found = wrong_path_first(8, 0);
+  const DecodeJob& job = found.job;
+  const bool selected = found.seed && job.modelled && job.record.flags == 1 &&
+                        job.output == pack_bits(found.passing) && job.output != pack_bits(found.sent);
+  if (found.seed) std::printf("  wrong path ahead of the sent codeword at seed %llu\n", (unsigned long long)found.seed);
+  check(found.seed != 0, "a wrong path passes the CRC ahead of the sent codeword");
   check(selected, "the first passing rank is selected with CRC_OK");
 }
 
 void test_list_jobs() {
   Build build;
-  Descriptor desc;
-  desc.n_log2 = 10;
-  desc.k = 512;
-  desc.e = 1024;
-  desc.crc_len = 11;
-  desc.crc_poly = 0x621;
-  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
-  const std::vector<uint8_t> records = compile_profile(frozen);
-  Rng rng(17);
-  const std::vector<uint8_t> payload = random_bits(501, rng);
-  const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 11, 0x621, 0), frozen);
-  std::vector<uint8_t> bytes(1024);
-  for (int i = 0; i < 1024; ++i) bytes[i] = uint8_t(int8_t(codeword[i] ? -20 : 20));
+  Descriptor desc = crc11_descriptor();
+  const auto [frozen, records, payload, codeword, bytes] = job_frame(17);
 
   bool fields = true;
   for (int list_size : {2, 4, 8}) {
@@ -854,12 +909,7 @@ void test_chase_patterns() {
 
 void test_chase_fields() {
   Build build;
-  Descriptor desc;
-  desc.n_log2 = 10;
-  desc.k = 512;
-  desc.e = 1024;
-  desc.crc_len = 11;
-  desc.crc_poly = 0x621;
+  Descriptor desc = crc11_descriptor();
   desc.flags = chase_flags(4, 16);
   check(desc.flags == ((4 << 7) | (15 << 10)) && chase_t(desc) == 4 && chase_p(desc) == 16, "chase flags encoding");
   desc.flags = 0xFC00;
@@ -949,12 +999,7 @@ ChaseFrame chase_frame(const std::vector<uint8_t>& frozen, int payload_len, doub
 // the attempt sequence rebuilt from its steps: decode, select and the CRC of each pattern in order
 void test_chase_jobs() {
   Build build;
-  Descriptor desc;
-  desc.n_log2 = 10;
-  desc.k = 512;
-  desc.e = 1024;
-  desc.crc_len = 11;
-  desc.crc_poly = 0x621;
+  Descriptor desc = crc11_descriptor();
   const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
   const std::vector<uint8_t> records = compile_profile(frozen);
   const std::vector<int> positions = info_positions(frozen);
@@ -1619,17 +1664,9 @@ void test_list32_reference() {
   for (int trial = 0; trial < 240 && error.empty(); ++trial) {
     const int n = 5 + rng.below(6);
     const int length = 1 << n;
-    std::vector<uint8_t> frozen(length);
-    if (trial % 3 == 0) {
-      frozen = frozen_bhattacharyya(n, 1 + rng.below(length), 2.0);
-    } else {
-      const uint32_t density = 1 + rng.below(7);
-      for (auto& bit : frozen) bit = rng.below(8) < density;
-      if (mask_weight(frozen) == 0) frozen[length - 1] = 0;
-    }
-    std::vector<uint8_t> u(length, 0);
-    for (int position : info_positions(frozen)) u[position] = rng.next() & 1;
-    const std::vector<uint8_t> codeword = polar_transform(u);
+    const std::vector<uint8_t> frozen =
+        trial % 3 == 0 ? frozen_bhattacharyya(n, 1 + rng.below(length), 2.0) : random_mask(length, rng);
+    const std::vector<uint8_t> codeword = random_codeword(frozen, rng);
     const int noise = int(rng.below(40));
     std::vector<int8_t> channel(length);
     for (int i = 0; i < length; ++i) {
@@ -1667,34 +1704,10 @@ void test_list32_reference() {
 
 void test_list32_noiseless() {
   Rng rng(1632);
-  int frames = 0;
-  bool exact = true;
-  bool zero_metric = true;
-  for (int n = 5; n <= 11; ++n) {
-    const int length = 1 << n;
-    const int ks[] = {1, 2, length / 4, length / 2, 7 * length / 8, length - 1, length};
-    for (int k : ks) {
-      const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 2.0);
-      const std::vector<uint8_t> records = compile_profile(frozen);
-      const std::vector<uint8_t> codeword = encode_codeword(random_bits(k, rng), frozen);
-      for (int list_size : {16, 32}) {
-        if (list_size * length > 32768) continue;
-        for (int magnitude : {0, 31}) {
-          std::vector<int8_t> channel(length);
-          for (int i = 0; i < length; ++i) {
-            const int value = magnitude ? magnitude : int(1 + rng.below(31));
-            channel[i] = int8_t(codeword[i] ? -value : value);
-          }
-          const ListResult result = decode_list(channel, records, n, list_size);
-          ++frames;
-          exact = exact && result.codewords[0] == codeword;
-          zero_metric = zero_metric && result.metrics[0] == 0;
-        }
-      }
-    }
-  }
-  check(exact, "noiseless frames decode exactly at L = 16 and 32 (" + std::to_string(frames) + " frames)");
-  check(zero_metric, "noiseless frames at L = 16 and 32 end with metric 0 on rank 0");
+  const Noiseless noiseless = noiseless_lists(rng, 11, {16, 32});
+  check(noiseless.exact,
+        "noiseless frames decode exactly at L = 16 and 32 (" + std::to_string(noiseless.frames) + " frames)");
+  check(noiseless.zero_metric, "noiseless frames at L = 16 and 32 end with metric 0 on rank 0");
 }
 
 void test_list32_validation() {
@@ -1769,19 +1782,8 @@ void test_list32_validation() {
 
 void test_list32_jobs() {
   Build build;
-  Descriptor desc;
-  desc.n_log2 = 10;
-  desc.k = 512;
-  desc.e = 1024;
-  desc.crc_len = 11;
-  desc.crc_poly = 0x621;
-  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
-  const std::vector<uint8_t> records = compile_profile(frozen);
-  Rng rng(1717);
-  const std::vector<uint8_t> payload = random_bits(501, rng);
-  const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 11, 0x621, 0), frozen);
-  std::vector<uint8_t> bytes(1024);
-  for (int i = 0; i < 1024; ++i) bytes[i] = uint8_t(int8_t(codeword[i] ? -20 : 20));
+  Descriptor desc = crc11_descriptor();
+  const auto [frozen, records, payload, codeword, bytes] = job_frame(1717);
 
   bool fields = true;
   for (int list_size : {16, 32}) {
@@ -1833,45 +1835,13 @@ void test_list32_jobs() {
 
 // a wrong path that passes a 2-bit CRC ahead of the sent codeword at L = 32
 void test_list32_crc_selection() {
-  const int n = 5;
-  const int k = 12;
-  const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 1.0);
-  const std::vector<uint8_t> records = compile_profile(frozen);
-  Descriptor desc;
-  desc.n_log2 = n;
-  desc.list_size = 32;
-  desc.k = k;
-  desc.e = 32;
-  desc.crc_len = 2;
-  desc.crc_poly = 0x3;
-  desc.flags = FLAG_OUT_CODEWORD;
-  uint64_t found = 0;
-  bool selected = false;
-  for (uint64_t seed = 1; seed < 5000 && !found; ++seed) {
-    Rng rng(seed);
-    const std::vector<uint8_t> payload = random_bits(k - 2, rng);
-    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, 2, 0x3, 0), frozen);
-    const std::vector<int8_t> bytes = quantize(bpsk_awgn(codeword, 1.0, double(k - 2) / 32, rng), 8.0);
-    const ListResult list = decode_list(front_end(bytes, n, 32, false), records, n, 32);
-    int sent_rank = -1;
-    int first_pass = -1;
-    for (size_t r = 0; r < list.codewords.size(); ++r) {
-      std::vector<uint8_t> info;
-      for (int position : info_positions(frozen)) info.push_back(list.codewords[r][position]);
-      const std::vector<uint8_t> bits(info.begin(), info.begin() + (k - 2));
-      if (attach_crc(bits, 2, 0x3, 0) == info && first_pass < 0) first_pass = int(r);
-      if (list.codewords[r] == codeword && sent_rank < 0) sent_rank = int(r);
-    }
-    if (first_pass < 1 || sent_rank <= first_pass) continue;
-    found = seed;
-    const DecodeJob job =
-        decode_job(desc, 0, pack_bits(frozen), std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
-    selected = job.record.flags == CPL_CRC_OK && job.output == pack_bits(list.codewords[first_pass]) &&
-               job.output != pack_bits(codeword);
-  }
-  if (found) std::printf("  wrong path past rank 0 ahead of the sent codeword at L = 32, seed %llu\n",
-                         (unsigned long long)found);
-  check(found != 0 && selected, "at L = 32 the first passing rank is selected, a wrong path past rank 0");
+  const WrongPass found = wrong_path_first(32, 1);
+  const DecodeJob& job = found.job;
+  const bool selected = job.record.flags == CPL_CRC_OK && job.output == pack_bits(found.passing) &&
+                        job.output != pack_bits(found.sent);
+  if (found.seed) std::printf("  wrong path past rank 0 ahead of the sent codeword at L = 32, seed %llu\n",
+                              (unsigned long long)found.seed);
+  check(found.seed != 0 && selected, "at L = 32 the first passing rank is selected, a wrong path past rank 0");
 }
 
 // a model exception fails the group and lets the suite go on
