@@ -23,6 +23,64 @@ int usage() {
   return 2;
 }
 
+// a decode that writes the whole codeword, so that any wrong bit is a frame error
+Descriptor codeword_desc(int n, int k, int list_size, int crc_len, uint32_t poly, uint16_t flags = 0) {
+  Descriptor desc;
+  desc.n_log2 = n;
+  desc.list_size = list_size;
+  desc.flags = uint16_t(FLAG_OUT_CODEWORD | flags);
+  desc.k = k;
+  desc.e = 1 << n;
+  desc.crc_len = crc_len;
+  desc.crc_poly = poly;
+  return desc;
+}
+
+// a random payload with its CRC, systematically encoded and sent as BPSK over AWGN
+struct Sent {
+  std::vector<uint8_t> codeword;
+  std::vector<double> received;
+};
+
+Sent send_frame(Rng& rng, const std::vector<uint8_t>& frozen, int k, int crc_len, uint32_t poly, double ebn0) {
+  std::vector<uint8_t> payload(k - crc_len);
+  for (auto& bit : payload) bit = rng.next() & 1;
+  Sent sent;
+  sent.codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
+  sent.received = bpsk_awgn(sent.codeword, ebn0, double(k - crc_len) / frozen.size(), rng);
+  return sent;
+}
+
+// the received values as floats and the codeword of every frame, and the mask, for the floating-point model
+struct FrameDump {
+  FILE* received = nullptr;
+  FILE* codeword = nullptr;
+
+  // an empty prefix dumps nothing; false where a file does not open
+  bool open(const std::string& prefix, const std::vector<uint8_t>& frozen) {
+    if (prefix.empty()) return true;
+    received = std::fopen((prefix + ".y").c_str(), "wb");
+    codeword = std::fopen((prefix + ".cw").c_str(), "wb");
+    FILE* mask_file = std::fopen((prefix + ".mask").c_str(), "wb");
+    if (!received || !codeword || !mask_file) return false;
+    std::fwrite(frozen.data(), 1, frozen.size(), mask_file);
+    std::fclose(mask_file);
+    return true;
+  }
+
+  void write(const Sent& sent) {
+    if (!received) return;
+    const std::vector<float> values(sent.received.begin(), sent.received.end());
+    std::fwrite(values.data(), sizeof(float), values.size(), received);
+    std::fwrite(sent.codeword.data(), 1, sent.codeword.size(), codeword);
+  }
+
+  ~FrameDump() {
+    if (received) std::fclose(received);
+    if (codeword) std::fclose(codeword);
+  }
+};
+
 // frames of random payloads, systematic codewords, BPSK over AWGN; the fixed-point decoder runs on
 // round(y * SCALE) and the received values can be dumped for the floating-point model
 int fer(int argc, char** argv, bool list) {
@@ -44,48 +102,25 @@ int fer(int argc, char** argv, bool list) {
   const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, design);
   const std::vector<uint8_t> records = compile_profile(frozen);
   const std::vector<uint8_t> mask_bits = pack_bits(frozen);
-  Descriptor desc;
-  desc.n_log2 = n;
-  desc.list_size = list_size;
-  desc.flags = FLAG_OUT_CODEWORD;
-  desc.k = k;
-  desc.e = length;
-  desc.crc_len = crc_len;
-  desc.crc_poly = poly;
+  const Descriptor desc = codeword_desc(n, k, list_size, crc_len, poly);
   if (validate(desc, true, Build()) != ST_OK) return usage();
 
   Rng rng(seed);
-  FILE* received_file = prefix.empty() ? nullptr : std::fopen((prefix + ".y").c_str(), "wb");
-  FILE* codeword_file = prefix.empty() ? nullptr : std::fopen((prefix + ".cw").c_str(), "wb");
-  if (!prefix.empty()) {
-    FILE* mask_file = std::fopen((prefix + ".mask").c_str(), "wb");
-    if (!received_file || !codeword_file || !mask_file) return 1;
-    std::fwrite(frozen.data(), 1, frozen.size(), mask_file);
-    std::fclose(mask_file);
-  }
+  FrameDump dump;
+  if (!dump.open(prefix, frozen)) return 1;
 
   int errors = 0;
-  std::vector<float> received_float(length);
   for (int frame = 0; frame < frames; ++frame) {
-    std::vector<uint8_t> payload(k - crc_len);
-    for (auto& bit : payload) bit = rng.next() & 1;
-    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
-    const std::vector<double> received = bpsk_awgn(codeword, ebn0, double(k - crc_len) / length, rng);
-    const std::vector<int8_t> bytes = quantize(received, scale);
+    const Sent sent = send_frame(rng, frozen, k, crc_len, poly, ebn0);
+    const std::vector<int8_t> bytes = quantize(sent.received, scale);
     if (list) {
       const DecodeJob job = decode_job(desc, 0, mask_bits, std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
-      if (job.record.status != ST_OK || job.output != pack_bits(codeword)) ++errors;
-    } else if (decode_l1(front_end(bytes, n, length, false), records, n) != codeword) {
+      if (job.record.status != ST_OK || job.output != pack_bits(sent.codeword)) ++errors;
+    } else if (decode_l1(front_end(bytes, n, length, false), records, n) != sent.codeword) {
       ++errors;
     }
-    if (received_file) {
-      for (int i = 0; i < length; ++i) received_float[i] = float(received[i]);
-      std::fwrite(received_float.data(), sizeof(float), length, received_file);
-      std::fwrite(codeword.data(), 1, length, codeword_file);
-    }
+    dump.write(sent);
   }
-  if (received_file) std::fclose(received_file);
-  if (codeword_file) std::fclose(codeword_file);
   std::printf("fixed %.3f %d %d\n", ebn0, errors, frames);
   return 0;
 }
@@ -107,58 +142,34 @@ int fer_chase(int argc, char** argv) {
   const int t = std::atoi(argv[12]);
   const int p = std::atoi(argv[13]);
   const std::string prefix = argc > 14 ? argv[14] : "";
-  const int length = 1 << n;
   if (t < 1 || p < 1 || p > 64) return usage();
 
   const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, design);
   const std::vector<uint8_t> mask_bits = pack_bits(frozen);
-  Descriptor desc;
-  desc.n_log2 = n;
-  desc.list_size = list_size;
-  desc.flags = uint16_t(FLAG_OUT_CODEWORD | chase_flags(t, p));
-  desc.k = k;
-  desc.e = length;
-  desc.crc_len = crc_len;
-  desc.crc_poly = poly;
+  const Descriptor desc = codeword_desc(n, k, list_size, crc_len, poly, chase_flags(t, p));
   if (validate(desc, true, Build()) != ST_OK) return usage();
 
   Rng rng(seed);
-  FILE* received_file = prefix.empty() ? nullptr : std::fopen((prefix + ".y").c_str(), "wb");
-  FILE* codeword_file = prefix.empty() ? nullptr : std::fopen((prefix + ".cw").c_str(), "wb");
-  if (!prefix.empty()) {
-    FILE* mask_file = std::fopen((prefix + ".mask").c_str(), "wb");
-    if (!received_file || !codeword_file || !mask_file) return 1;
-    std::fwrite(frozen.data(), 1, frozen.size(), mask_file);
-    std::fclose(mask_file);
-  }
+  FrameDump dump;
+  if (!dump.open(prefix, frozen)) return 1;
 
   int errors = 0;
   int plain_errors = 0;
   int false_ok = 0;
   int ran = 0;
-  std::vector<float> received_float(length);
   for (int frame = 0; frame < frames; ++frame) {
-    std::vector<uint8_t> payload(k - crc_len);
-    for (auto& bit : payload) bit = rng.next() & 1;
-    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
-    const std::vector<double> received = bpsk_awgn(codeword, ebn0, double(k - crc_len) / length, rng);
-    const std::vector<int8_t> bytes = quantize(received, scale);
+    const Sent sent = send_frame(rng, frozen, k, crc_len, poly, ebn0);
+    const std::vector<int8_t> bytes = quantize(sent.received, scale);
     const DecodeJob job = decode_job(desc, 0, mask_bits, std::vector<uint8_t>(bytes.begin(), bytes.end()), {}, Build());
     if (job.record.status != ST_OK) return 1;
-    const bool wrong = job.output != pack_bits(codeword);
+    const bool wrong = job.output != pack_bits(sent.codeword);
     const bool patterns = job.record.chase & CPL_CHASE_RAN;
     errors += wrong;
     false_ok += wrong && (job.record.flags & CPL_CRC_OK);
     plain_errors += patterns || wrong;
     ran += patterns;
-    if (received_file) {
-      for (int i = 0; i < length; ++i) received_float[i] = float(received[i]);
-      std::fwrite(received_float.data(), sizeof(float), length, received_file);
-      std::fwrite(codeword.data(), 1, length, codeword_file);
-    }
+    dump.write(sent);
   }
-  if (received_file) std::fclose(received_file);
-  if (codeword_file) std::fclose(codeword_file);
   std::printf("fixed %.3f %d %d %d %d %d\n", ebn0, errors, frames, plain_errors, false_ok, ran);
   return 0;
 }
@@ -170,11 +181,8 @@ int errors_l1(int n, int k, const std::vector<uint8_t>& frozen, const std::vecto
   Rng rng(seed);
   int errors = 0;
   for (int frame = 0; frame < frames; ++frame) {
-    std::vector<uint8_t> payload(k - crc_len);
-    for (auto& bit : payload) bit = rng.next() & 1;
-    const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, poly, 0), frozen);
-    const std::vector<double> received = bpsk_awgn(codeword, ebn0, double(k - crc_len) / length, rng);
-    if (decode_l1(front_end(quantize(received, scale), n, length, false), records, n) != codeword) ++errors;
+    const Sent sent = send_frame(rng, frozen, k, crc_len, poly, ebn0);
+    if (decode_l1(front_end(quantize(sent.received, scale), n, length, false), records, n) != sent.codeword) ++errors;
   }
   return errors;
 }
