@@ -740,6 +740,17 @@ struct Suite {
     return job;
   }
 
+  // a case the run must reach: a failure where it never came about, else the line that says what was seen
+  void reached(bool seen, const std::string& missing, const std::string& report) {
+    if (seen) {
+      ++passed;
+      std::printf("core: %s\n", report.c_str());
+    } else {
+      ++failed;
+      std::printf("  %s\n", missing.c_str());
+    }
+  }
+
   void tally(const std::vector<Job>& jobs, const std::vector<Result>& results, bool verbose) {
     for (size_t i = 0; i < jobs.size(); ++i) {
       const bool ok = results[i].seen && results[i].ok;
@@ -802,6 +813,60 @@ void run_set(Bench& bench, Suite& suite, std::vector<Job>& jobs, bool stall_out,
   for (const auto& j : jobs) serial = serial && j.solo;
   std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), stall_out, serial);
   suite.tally(jobs, results, verbose);
+}
+
+// An abort at every cycle of an N = 32 job (every third in a quick run), each followed by a job of
+// 2^after_lengths lengths and list sizes 1 to 2^(after_lists - 1). The next job holds no codeword
+// reads behind it, so its charge is exact. Gives the longest wait from an abort to its token.
+int64_t abort_sweep(Bench& bench, Suite& suite, const std::vector<uint8_t>& frozen, int list, const std::string& label,
+                    const std::string& suffix, uint32_t after_lists, uint32_t after_lengths, bool quick) {
+  pcp::Rng& rng = bench.rng();
+  const int n = kNMinLog2;
+  const Job probe = suite.make(rng, "abort probe", n, frozen, random_llrs(rng, n, 1), list);
+  // the job is still in decode a few cycles past its bound, while its records are fetched
+  const int span = int(probe.table_bound) + 4;
+  int64_t worst = 0;
+  for (int at = 0; at < span; at += quick ? 3 : 1) {
+    std::vector<Job> jobs;
+    Job job = suite.make(rng, label + " abort at " + std::to_string(at) + suffix, n, frozen, random_llrs(rng, n, 1),
+                         list);
+    job.abort_after = at;
+    job.solo = false;
+    jobs.push_back(job);
+    const int after_list = 1 << rng.below(after_lists);
+    const int after_n = kNMinLog2 + int(rng.below(after_lengths));
+    const std::string after_name = "after " + label + " abort at " + std::to_string(at) + " L=" +
+                                   std::to_string(after_list);
+    Job after = suite.make(rng, after_name, after_n, random_mask(rng, after_n, 100), random_llrs(rng, after_n, 1),
+                           after_list);
+    jobs.push_back(after);
+    std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, false);
+    suite.tally(jobs, results, false);
+    if (results[0].abort_at >= 0 && results[0].out_at >= 0) {
+      worst = std::max(worst, results[0].out_at - results[0].abort_at);
+    }
+  }
+  return worst;
+}
+
+// an adaptive job on a constructed code of random K, retried at Lmax or released after its first attempt
+Job adaptive_job(Suite& suite, pcp::Rng& rng, int n, int list, bool retry) {
+  const int k = 1 + int(rng.below((1u << n) - 1));
+  std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+  return suite.make_adaptive(rng,
+                             std::string("adaptive ") + (retry ? "retry" : "release") + " K=" + std::to_string(k) +
+                                 " n=" + std::to_string(n) + " L=" + std::to_string(list),
+                             n, code, noisy_codeword(rng, code, 1.0 + 0.5 * rng.below(6)), list, retry);
+}
+
+// a job with Chase patterns on a noisy frame of a constructed code
+Job chase_job(Suite& suite, pcp::Rng& rng, int n, int k, int list, bool adaptive, int t, int p, int patterns) {
+  const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
+  return suite.make_chase(rng,
+                          std::string(adaptive ? "chase adaptive" : "chase") + " T=" + std::to_string(t) + " P=" +
+                              std::to_string(p) + " run " + std::to_string(patterns) + " n=" + std::to_string(n) +
+                              " L=" + std::to_string(list),
+                          n, code, noisy_codeword(rng, code, 0.5 * rng.below(5)), list, adaptive, t, p, patterns);
 }
 
 // single-path decoding and lists of up to 8 paths
@@ -893,13 +958,9 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
     suite.tally(jobs, results, false);
     int held = 0;
     for (size_t i = 0; i < jobs.size(); ++i) held += results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
-    if (held == 0) {
-      ++suite.failed;
-      std::printf("  back to back: no job waited for a codeword release, the interlock went untested\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: back to back: %d of %zu jobs waited for the previous codeword release\n", held, jobs.size());
-    }
+    suite.reached(held > 0, "back to back: no job waited for a codeword release, the interlock went untested",
+                  "back to back: " + std::to_string(held) + " of " + std::to_string(jobs.size()) +
+                      " jobs waited for the previous codeword release");
   }
 
   // abort in mid-decode, followed by a normal job
@@ -1025,44 +1086,16 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
     for (size_t i = 0; i < jobs.size(); ++i) {
       held += jobs[i].list > 1 && results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
     }
-    if (held == 0) {
-      ++suite.failed;
-      std::printf("  list back to back: no list job waited for a codeword release, the interlock went untested\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: list back to back: %d of %zu jobs waited for the previous codeword release\n", held,
-                  jobs.size());
-    }
+    suite.reached(held > 0, "list back to back: no list job waited for a codeword release, the interlock went untested",
+                  "list back to back: " + std::to_string(held) + " of " + std::to_string(jobs.size()) +
+                      " jobs waited for the previous codeword release");
   }
 
   // abort at every cycle of an L = 8 job, candidate steps included, with the next job waiting
   {
-    const int n = kNMinLog2;
-    const size_t length = size_t(1) << n;
-    std::vector<uint8_t> frozen(length, 0);
-    frozen[length / 2] = 1;
-    const Job probe = suite.make(rng, "abort probe", n, frozen, random_llrs(rng, n, 1), 8);
-    // the job is still in decode a few cycles past its bound, while its records are fetched
-    const int span = int(probe.table_bound) + 4;
-    int64_t worst = 0;
-    for (int at = 0; at < span; at += quick ? 3 : 1) {
-      std::vector<Job> jobs;
-      Job job = suite.make(rng, "list abort at " + std::to_string(at), n, frozen, random_llrs(rng, n, 1), 8);
-      job.abort_after = at;
-      job.solo = false;
-      jobs.push_back(job);
-      const int list = 1 << rng.below(4);
-      const int after_n = kNMinLog2 + int(rng.below(3));
-      // the next job holds no codeword reads behind it, so its charge is exact
-      Job after = suite.make(rng, "after list abort at " + std::to_string(at) + " L=" + std::to_string(list),
-                             after_n, random_mask(rng, after_n, 100), random_llrs(rng, after_n, 1), list);
-      jobs.push_back(after);
-      std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, false);
-      suite.tally(jobs, results, false);
-      if (results[0].abort_at >= 0 && results[0].out_at >= 0) {
-        worst = std::max(worst, results[0].out_at - results[0].abort_at);
-      }
-    }
+    std::vector<uint8_t> frozen(size_t(1) << kNMinLog2, 0);
+    frozen[frozen.size() / 2] = 1;
+    const int64_t worst = abort_sweep(bench, suite, frozen, 8, "list", "", 4, 3, quick);
     std::printf("core: list abort: worst %" PRId64 " cycles from the abort to the token, limit %" PRId64 "\n", worst,
                 kAbortLatency);
   }
@@ -1074,14 +1107,7 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
     for (int i = 0; i < count; ++i) {
       const int list = 2 << (i % 3);
       const int n = kNMinLog2 + int(rng.below(uint32_t(list_n_max(list) - kNMinLog2 + 1)));
-      const int k = 1 + int(rng.below((1u << n) - 1));
-      const bool retry = i % 4 != 3;
-      std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
-      jobs.push_back(suite.make_adaptive(rng,
-                                         std::string("adaptive ") + (retry ? "retry" : "release") + " K=" +
-                                             std::to_string(k) + " n=" + std::to_string(n) + " L=" +
-                                             std::to_string(list),
-                                         n, code, noisy_codeword(rng, code, 1.0 + 0.5 * rng.below(6)), list, retry));
+      jobs.push_back(adaptive_job(suite, rng, n, list, i % 4 != 3));
     }
     run_set(bench, suite, jobs, true);
   }
@@ -1110,13 +1136,9 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
     std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
     suite.tally(jobs, results, false);
     const uint64_t held = bench.held_back() - held_before;
-    if (held == 0) {
-      ++suite.failed;
-      std::printf("  adaptive mix: no job waited at the input while a retry was possible, the hold went untested\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: adaptive mix: the next job waited %" PRIu64 " cycles while a retry was possible\n", held);
-    }
+    suite.reached(held > 0,
+                  "adaptive mix: no job waited at the input while a retry was possible, the hold went untested",
+                  "adaptive mix: the next job waited " + std::to_string(held) + " cycles while a retry was possible");
   }
 
   // adaptive aborts: between the attempts and at points of the retry, each followed by a plain job
@@ -1160,13 +1182,7 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
         // every third job runs out of patterns, the others pass at a random one or before any
         const int patterns = i % 3 == 0 ? p : int(rng.below(uint32_t(p)));
         const bool adaptive = list > 1 && i % 2 == 1;
-        const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
-        Job job = suite.make_chase(rng,
-                                   std::string(adaptive ? "chase adaptive" : "chase") + " T=" + std::to_string(t) +
-                                       " P=" + std::to_string(p) + " run " + std::to_string(patterns) +
-                                       " n=" + std::to_string(n) + " L=" + std::to_string(list),
-                                   n, code, noisy_codeword(rng, code, 0.5 * rng.below(5)), list, adaptive, t, p,
-                                   patterns);
+        const Job job = chase_job(suite, rng, n, k, list, adaptive, t, p, patterns);
         const size_t regular = adaptive ? 1 : 0;
         for (size_t a = regular + 1; a < job.attempts.size(); ++a) {
           ++patterns_run;
@@ -1177,14 +1193,9 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
       run_set(bench, suite, jobs, true);
     }
     // a pattern that decodes as the regular attempt did cannot show a missing override
-    if (changed == 0) {
-      ++suite.failed;
-      std::printf("  chase: no pattern changed the decoded codeword, the override went untested\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: chase: %d of %d patterns decoded another codeword than their regular attempt\n", changed,
-                  patterns_run);
-    }
+    suite.reached(changed > 0, "chase: no pattern changed the decoded codeword, the override went untested",
+                  "chase: " + std::to_string(changed) + " of " + std::to_string(patterns_run) +
+                      " patterns decoded another codeword than their regular attempt");
   }
 
   // every attempt a job can have: the adaptive retry and 64 patterns, and 64 patterns at L = 1
@@ -1225,13 +1236,9 @@ void run_released_sizes(Bench& bench, Suite& suite, bool quick) {
     std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
     suite.tally(jobs, results, false);
     const uint64_t early = bench.early_starts() - early_before;
-    if (early == 0) {
-      ++suite.failed;
-      std::printf("  chase early decision: no attempt started before the codeword release, the hold went untested\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: chase early decision: %" PRIu64 " attempts started before the codeword release\n", early);
-    }
+    suite.reached(early > 0,
+                  "chase early decision: no attempt started before the codeword release, the hold went untested",
+                  "chase early decision: " + std::to_string(early) + " attempts started before the codeword release");
   }
 
   // Chase jobs and jobs without patterns back to back on the two buffers, switching N, each
@@ -1501,48 +1508,19 @@ void run_long_lists(Bench& bench, Suite& suite, bool quick) {
       long_jobs += jobs[i].list >= 16;
       held += jobs[i].list >= 16 && results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
     }
-    if (held == 0) {
-      ++suite.failed;
-      std::printf("  long list back to back: no L = 16 or 32 job waited for a codeword release\n");
-    } else {
-      ++suite.passed;
-      std::printf("core: long list back to back: %d of %d jobs at L = 16 or 32 waited for a codeword release\n",
-                  held, long_jobs);
-    }
+    suite.reached(held > 0, "long list back to back: no L = 16 or 32 job waited for a codeword release",
+                  "long list back to back: " + std::to_string(held) + " of " + std::to_string(long_jobs) +
+                      " jobs at L = 16 or 32 waited for a codeword release");
   }
 
   // abort at every cycle of L = 32 jobs, in the candidate steps and row copies of a rate-1 root
   // with 31 steps and of rate-1 and SPC halves, each followed by a waiting job whose charge is exact
   {
-    const int n = kNMinLog2;
-    const size_t length = size_t(1) << n;
-    std::vector<uint8_t> halves(length, 0);
-    halves[length / 2] = 1;
-    const std::vector<uint8_t> root(length, 0);
-    int64_t worst = 0;
-    for (int probe_kind = 0; probe_kind < 2; ++probe_kind) {
-      const std::vector<uint8_t>& frozen = probe_kind == 0 ? root : halves;
-      const Job probe = suite.make(rng, "abort probe", n, frozen, random_llrs(rng, n, 1), 32);
-      const int span = int(probe.table_bound) + 4;
-      for (int at = 0; at < span; at += quick ? 3 : 1) {
-        std::vector<Job> jobs;
-        Job job = suite.make(rng, "L=32 abort at " + std::to_string(at) + (probe_kind == 0 ? " root" : " halves"), n,
-                             frozen, random_llrs(rng, n, 1), 32);
-        job.abort_after = at;
-        job.solo = false;
-        jobs.push_back(job);
-        const int list = 1 << rng.below(6);
-        const int after_n = kNMinLog2 + int(rng.below(2));
-        Job after = suite.make(rng, "after L=32 abort at " + std::to_string(at) + " L=" + std::to_string(list),
-                               after_n, random_mask(rng, after_n, 100), random_llrs(rng, after_n, 1), list);
-        jobs.push_back(after);
-        std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, false);
-        suite.tally(jobs, results, false);
-        if (results[0].abort_at >= 0 && results[0].out_at >= 0) {
-          worst = std::max(worst, results[0].out_at - results[0].abort_at);
-        }
-      }
-    }
+    const std::vector<uint8_t> root(size_t(1) << kNMinLog2, 0);
+    std::vector<uint8_t> halves = root;
+    halves[halves.size() / 2] = 1;
+    int64_t worst = abort_sweep(bench, suite, root, 32, "L=32", " root", 6, 2, quick);
+    worst = std::max(worst, abort_sweep(bench, suite, halves, 32, "L=32", " halves", 6, 2, quick));
     std::printf("core: L=32 abort: worst %" PRId64 " cycles from the abort to the token, limit %" PRId64 "\n", worst,
                 kAbortLatency);
   }
@@ -1555,14 +1533,7 @@ void run_long_lists(Bench& bench, Suite& suite, bool quick) {
     for (int i = 0; i < count; ++i) {
       const int list = 16 << (i % 2);
       const int n = kNMinLog2 + int(rng.below(uint32_t(std::min(list_n_max(list), 9) - kNMinLog2 + 1)));
-      const int k = 1 + int(rng.below((1u << n) - 1));
-      const bool retry = i % 4 != 3;
-      std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
-      jobs.push_back(suite.make_adaptive(rng,
-                                         std::string("adaptive ") + (retry ? "retry" : "release") + " K=" +
-                                             std::to_string(k) + " n=" + std::to_string(n) + " L=" +
-                                             std::to_string(list),
-                                         n, code, noisy_codeword(rng, code, 1.0 + 0.5 * rng.below(6)), list, retry));
+      jobs.push_back(adaptive_job(suite, rng, n, list, i % 4 != 3));
     }
     run_set(bench, suite, jobs, true);
 
@@ -1603,14 +1574,7 @@ void run_long_lists(Bench& bench, Suite& suite, bool quick) {
       const int t = 1 + int(rng.below(kChaseT));
       const int p = 1 + int(rng.below(std::min(1u << t, 6u)));
       const int patterns = i % 3 == 0 ? p : int(rng.below(uint32_t(p)));
-      const bool adaptive = i % 2 == 0;
-      const std::vector<uint8_t> code = pcp::frozen_bhattacharyya(n, k, 2.0);
-      jobs.push_back(suite.make_chase(rng,
-                                      std::string(adaptive ? "chase adaptive" : "chase") + " T=" + std::to_string(t) +
-                                          " P=" + std::to_string(p) + " run " + std::to_string(patterns) +
-                                          " n=" + std::to_string(n) + " L=" + std::to_string(list),
-                                      n, code, noisy_codeword(rng, code, 0.5 * rng.below(5)), list, adaptive, t, p,
-                                      patterns));
+      jobs.push_back(chase_job(suite, rng, n, k, list, i % 2 == 0, t, p, patterns));
     }
     run_set(bench, suite, jobs, true);
   }
