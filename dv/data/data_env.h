@@ -60,6 +60,14 @@ inline std::vector<uint8_t> rate_matched_mask(int n, int k, int e, bool puncture
   return frozen;
 }
 
+inline std::vector<int8_t> as_llrs(const std::vector<uint8_t>& bytes) {
+  return std::vector<int8_t>(bytes.begin(), bytes.end());
+}
+
+inline std::vector<uint8_t> as_bytes(const std::vector<int8_t>& llrs) {
+  return std::vector<uint8_t>(llrs.begin(), llrs.end());
+}
+
 // llr bytes of the transmitted positions
 inline std::vector<uint8_t> transmitted(const std::vector<int8_t>& llrs, int e, bool puncture) {
   const size_t first = puncture ? llrs.size() - e : 0;

@@ -37,14 +37,6 @@ Descriptor chase_desc(int n, int k, int e, int crc_len, int list_size, int t, in
   return code_desc(n, k, e, crc_len, uint16_t(flags | chase_flags(t, p)), list_size);
 }
 
-std::vector<int8_t> signed_bytes(const std::vector<uint8_t>& bytes) {
-  return std::vector<int8_t>(bytes.begin(), bytes.end());
-}
-
-std::vector<uint8_t> unsigned_bytes(const std::vector<int8_t>& values) {
-  return std::vector<uint8_t>(values.begin(), values.end());
-}
-
 struct Trial {
   std::vector<uint8_t> input;
   std::vector<uint8_t> stored;
@@ -82,8 +74,8 @@ std::vector<int8_t> own_pattern(const std::vector<int8_t>& channel, const std::v
 
 std::vector<int8_t> channel_of(const Descriptor& d, const std::vector<uint8_t>& input,
                                const std::vector<uint8_t>& stored) {
-  std::vector<int8_t> channel = front_end(signed_bytes(input), d.n_log2, d.e, d.flags & PCP_FLAG_PUNCTURE);
-  if (d.flags & PCP_FLAG_COMBINE) channel = combine(channel, signed_bytes(stored));
+  std::vector<int8_t> channel = front_end(as_llrs(input), d.n_log2, d.e, d.flags & PCP_FLAG_PUNCTURE);
+  if (d.flags & PCP_FLAG_COMBINE) channel = combine(channel, as_llrs(stored));
   return channel;
 }
 
@@ -239,7 +231,7 @@ Queued queue_job(DataEnv& env, const std::vector<uint8_t>& frozen, Descriptor d,
   }
   q.model = decode_job(d, 0, mask, trial.input, trial.stored, build());
   if (!q.model.modelled) fatal("%s: the model does not cover this job", what.c_str());
-  q.comb_after = combining && q.model.record.status == ST_OK ? unsigned_bytes(q.model.comb_after) : q.comb_before;
+  q.comb_after = combining && q.model.record.status == ST_OK ? as_bytes(q.model.comb_after) : q.comb_before;
 
   Expect e;
   e.record = q.model.record;
@@ -265,12 +257,6 @@ Queued queue_job(DataEnv& env, const std::vector<uint8_t>& frozen, Descriptor d,
   q.index = env.put(true, d, e);
   if (ring_doorbell) env.doorbell(true);
   return q;
-}
-
-const Completion* record_of(DataEnv& env, uint32_t tag) {
-  for (const CplRecord& r : env.records)
-    if (r.c.tag == tag) return &r.c;
-  return nullptr;
 }
 
 bool untouched(DataEnv& env, const Pieces& pieces) {
@@ -678,7 +664,7 @@ PCP_TEST(chase_abort_each_pattern) {
     if (!wait_beats(env, counter.comb, comb_from + comb_beats_of(q), base)) return;
     const uint64_t loaded = env.tb.cycle();
     env.finish(kLimit);
-    const Completion* alone = record_of(env, q.tag);
+    const Completion* alone = env.record_of(q.tag);
     if (!alone || alone->status != ST_OK) return;
     const Completion whole = *alone;
     if (combining) check_comb(env, q, q.comb_after, base + ", not aborted");
@@ -700,7 +686,7 @@ PCP_TEST(chase_abort_each_pattern) {
       abort_now(env, q.index);
       env.finish(kLimit);
 
-      const Completion* c = record_of(env, q.tag);
+      const Completion* c = env.record_of(q.tag);
       if (!c) return;
       if (combining) {
         // the job must complete OK, and check_record has compared its record and output
@@ -894,8 +880,8 @@ PCP_TEST(chase_record_cycles) {
     env.finish(kLimit);
     const Queued q = queue_job(env, frozen, s.desc, trial, what);
     env.finish(kLimit);
-    const Completion* off = record_of(env, q_plain.tag);
-    const Completion* on = record_of(env, q.tag);
+    const Completion* off = env.record_of(q_plain.tag);
+    const Completion* on = env.record_of(q.tag);
     if (!off || !on || off->status != ST_OK || on->status != ST_OK) continue;
 
     const unsigned regular = regular_attempts(s.desc, trial.model);
@@ -966,7 +952,7 @@ PCP_TEST(chase_reset) {
   if (!wait_beats(env, counter.llr, from + beats_of(q.in_addr, s.desc.e), "chase reset calibration")) return;
   const uint64_t loaded = env.tb.cycle();
   env.finish(kLimit);
-  const Completion* whole = record_of(env, q.tag);
+  const Completion* whole = env.record_of(q.tag);
   if (!whole || whole->status != ST_OK) return;
   const uint64_t span = env.tb.cycle() - loaded;
 
@@ -1015,7 +1001,7 @@ PCP_TEST(chase_reset) {
     env.wait_idle(kLimit);
     check(env.mem.idle(), "%s: bursts outstanding with IDLE set", what.c_str());
     env.drain();
-    check(record_of(env, q.tag) != nullptr, "%s: IDLE set before the record of the job in its patterns", what.c_str());
+    check(env.record_of(q.tag) != nullptr, "%s: IDLE set before the record of the job in its patterns", what.c_str());
 
     // the job behind it may not have been fetched before STOP
     env.wr(PCP_CTRL, 7);

@@ -1,35 +1,8 @@
-#include "data_env.h"
+#include "list_env.h"
 
 using namespace pcp;
 
 namespace {
-
-int log2_of(int value) {
-  int bits = 0;
-  while ((1 << bits) < value) ++bits;
-  return bits;
-}
-
-// largest N_LOG2 a job of this list size may use in this build
-int max_n_log2(int list_size) { return std::min(12, build().n_max_log2 - log2_of(list_size)); }
-
-bool fits(int n, int list_size) { return n <= max_n_log2(list_size); }
-
-std::vector<int8_t> as_llrs(const std::vector<uint8_t>& bytes) { return std::vector<int8_t>(bytes.begin(), bytes.end()); }
-
-// payload of a codeword estimate and whether its CRC passes
-bool crc_passes(const std::vector<uint8_t>& codeword, const std::vector<uint8_t>& frozen, const Descriptor& d,
-                std::vector<uint8_t>* payload) {
-  const std::vector<int> positions = info_positions(frozen);
-  std::vector<uint8_t> bits;
-  for (int position : positions) bits.push_back(codeword[position]);
-  const size_t payload_bits = bits.size() - d.crc_len;
-  std::vector<uint8_t> head(bits.begin(), bits.begin() + payload_bits);
-  uint32_t attached = 0;
-  for (size_t j = payload_bits; j < bits.size(); ++j) attached = attached << 1 | bits[j];
-  if (payload) *payload = head;
-  return d.crc_len > 0 && crc(head, d.crc_len, d.crc_poly, d.crc_init) == attached;
-}
 
 // node kinds of a schedule with the place of each node in the tree
 struct Node {
@@ -75,12 +48,6 @@ bool input_loaded(DataEnv& env, size_t since, uint64_t address, size_t length) {
   return bursts > 0 && beats >= need && env.mem.rd_outstanding(2) <= others;
 }
 
-const Completion* record_of(DataEnv& env, uint32_t tag) {
-  for (const CplRecord& r : env.records)
-    if (r.c.tag == tag) return &r.c;
-  return nullptr;
-}
-
 }  // namespace
 
 PCP_TEST(list_codes) {
@@ -97,16 +64,12 @@ PCP_TEST(list_codes) {
         for (double ebn0 : {c.frame_db, -1.0}) {
           const Descriptor d = code_desc(c.n_log2, c.k, 1 << c.n_log2, crc_len, 0, list_size);
           decode_frame(env, frozen, d, ebn0, name(ebn0 < 0 ? "list code, noiseless" : "list code", d), false);
-          if (++jobs % 6 == 0) {
-            env.doorbell(true);
-            env.finish(kLimit);
-          }
+          if (++jobs % 6 == 0) flush(env);
         }
       }
     }
   }
-  env.doorbell(true);
-  env.finish(kLimit);
+  flush(env);
 }
 
 PCP_TEST(list_every_n) {
@@ -125,14 +88,10 @@ PCP_TEST(list_every_n) {
       const Descriptor d = code_desc(n, k, length, crc_len, 0, 8);
       const double ebn0 = i == 1 ? -1.0 : 1.0 + double(env.rng() % 4);
       decode_frame(env, frozen, d, ebn0, name("list every N", d), false);
-      if (++jobs % 6 == 0) {
-        env.doorbell(true);
-        env.finish(kLimit);
-      }
+      if (++jobs % 6 == 0) flush(env);
     }
   }
-  env.doorbell(true);
-  env.finish(kLimit);
+  flush(env);
 }
 
 // REP, SPC and rate-1 roots at L = 8, at N = 32 and at the longest list code of the build
@@ -154,8 +113,7 @@ PCP_TEST(list_leaf_roots) {
         }
         if (k == 1) break;
       }
-      env.doorbell(true);
-      env.finish(kLimit);
+      flush(env);
     }
   }
 }
@@ -176,8 +134,7 @@ PCP_TEST(list_rate_matching) {
         decode_frame(env, frozen, d, ebn0, name(puncture ? "list punctured" : "list shortened", d), false);
       }
     }
-    env.doorbell(true);
-    env.finish(kLimit);
+    flush(env);
   }
 }
 
@@ -222,8 +179,7 @@ PCP_TEST(list_tied_metrics) {
       }
     }
   }
-  env.doorbell(true);
-  env.finish(kLimit);
+  flush(env);
 }
 
 // a wrong path passes the CRC ahead of the path sent, which survives below it. The wrong path is rank 0 in one
@@ -233,50 +189,14 @@ PCP_TEST(list_wrong_path_passes_crc) {
   env.power_on();
   env.start(4, 4, 5);
   Rng search(0x5C1C0DE);
-  auto find = [&](int list_size, int crc_len, bool below_rank0) {
-    const int n = list_size == 8 ? 5 : 6;
-    const int length = 1 << n;
-    const int k = length / 2;
-    const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 1.0);
-    const std::vector<uint8_t> records = compile_profile(frozen);
-    const Descriptor d = code_desc(n, k, length, crc_len, 0, list_size);
-    for (int trial = 0; trial < 20000; ++trial) {
-      std::vector<uint8_t> payload(k - crc_len);
-      for (auto& bit : payload) bit = search.next() & 1;
-      const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, crc_len, d.crc_poly, d.crc_init), frozen);
-      const std::vector<int8_t> llrs = awgn(codeword, 1.0, double(k - crc_len) / length, search.next());
-      const ListResult model = decode_list(front_end(llrs, n, length, false), records, n, list_size);
-      int passing = -1;
-      int sent = -1;
-      std::vector<uint8_t> chosen;
-      for (int rank = 0; rank < int(model.codewords.size()); ++rank) {
-        if (passing < 0 && crc_passes(model.codewords[rank], frozen, d, &chosen)) passing = rank;
-        if (sent < 0 && model.codewords[rank] == codeword) sent = rank;
-      }
-      if (passing < 0 || sent <= passing || (passing > 0) != below_rank0) continue;
-
-      const std::string what = name("wrong path passes the CRC", d) + " trial " + std::to_string(trial);
-      note("%s: passing rank %d, sent rank %d of %d", what.c_str(), passing, sent, model.paths);
-      env.decode(frozen, d, std::vector<uint8_t>(llrs.begin(), llrs.end()), false, what);
-      if (env.last_decode.record.status != ST_OK) return;
-      check(env.last_decode.record.flags == PCP_CPL_FLAG_CRC_OK, "%s: the job model does not set CRC_OK",
-            what.c_str());
-      check(env.last_decode.output == pack_bits(chosen), "%s: the job model does not return rank %d", what.c_str(),
-            passing);
-      check(env.last_decode.output != pack_bits(payload), "%s: the job model returns the payload sent", what.c_str());
-      return;
-    }
-    fail("L=%d C=%d: no frame whose CRC passes on a wrong path first%s", list_size, crc_len,
-         below_rank0 ? " below rank 0" : "");
-  };
   for (int list_size : {4, 8}) {
     for (int crc_len : {1, 2, 3}) {
-      find(list_size, crc_len, false);
-      find(list_size, crc_len, true);
+      for (bool below_rank0 : {false, true})
+        wrong_path_passes_crc(env, search, "wrong path passes the CRC", list_size == 8 ? 5 : 6, list_size, crc_len,
+                              1.0, below_rank0);
     }
   }
-  env.doorbell(true);
-  env.finish(kLimit);
+  flush(env);
 }
 
 // REP, rate-1 and SPC leaves as right children, behind left subtrees that have already forked
@@ -324,8 +244,7 @@ PCP_TEST(list_right_child_forks) {
                        false);
         }
       }
-      env.doorbell(true);
-      env.finish(kLimit);
+      flush(env);
     }
   }
 }
@@ -357,8 +276,7 @@ PCP_TEST(list_back_to_back) {
     }
     env.decode(frozen, d, input, false, name("list back to back, saturated", d));
   }
-  env.doorbell(true);
-  env.finish(kLimit);
+  flush(env);
 }
 
 // an abort swept over the decode of a list job, each followed by a job that must complete exactly
@@ -397,7 +315,7 @@ PCP_TEST(list_abort_sweep) {
     env.tb.step(unsigned(offset));
     env.wr(PCP_DEC_ABORT, index);
     env.finish(kLimit);
-    const Completion* record = record_of(env, tag);
+    const Completion* record = env.record_of(tag);
     if (!record) continue;
     if (record->status == ST_ABORTED) {
       ++aborted;
@@ -435,7 +353,7 @@ PCP_TEST(list_out_codeword) {
         const auto pieces = env.last_out_pieces;
         const uint32_t tag = env.dec_expect.back().record.tag;
         env.finish(kLimit);
-        const Completion* record = record_of(env, tag);
+        const Completion* record = env.record_of(tag);
         if (!record || record->status != ST_OK) continue;
         const std::vector<uint8_t> seen = unpack_bits(env.output_of(pieces), length);
         std::vector<uint8_t> info;
