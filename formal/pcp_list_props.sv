@@ -558,8 +558,6 @@ module pcp_list_props
     !(!busy_o && !aborted_q && !start_i) || rows_written);
   rows_copied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !phase_end || rows_copied);
-  phase_span_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_span_ok);
   abort_drain_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !drained || (!busy_o && !step_write && !u_list.res_take));
   abort_still_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -604,14 +602,14 @@ module pcp_list_props
     (!busy_o && !aborted_q && !start_i) |-> rows_written);
   rows_copied_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     phase_end |-> rows_copied);
-  phase_span_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_span_ok);
   abort_drain_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     drained |-> (!busy_o && !step_write && !u_list.res_take));
   abort_still_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     quiet_q |-> tables_still);
 `endif
 
+  phase_span_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    phase_span_ok);
   job_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     job_q ? ((u_list.list_log2_q == LIST) &&
              (active_o inside {active_t'(1), active_t'(2), active_t'(4), active_t'(8),

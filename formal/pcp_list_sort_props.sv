@@ -200,7 +200,6 @@ module pcp_list_sort_props
   end
 
   reset_first_m : assume property (@(posedge clk_i) started_q || !rst_ni);
-  inputs_held_m : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs_held);
   inputs_ok_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     (cycle_q == 3'd0) || inputs_ok);
 
@@ -209,18 +208,11 @@ module pcp_list_sort_props
   rows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !check || rows_ok);
 
-  cycle_h : assert property (@(posedge clk_i) disable iff (!rst_ni) cycle_q <= last);
-  compare_h : assert property (@(posedge clk_i) disable iff (!rst_ni) compare_ok);
-  count_h : assert property (@(posedge clk_i) disable iff (!rst_ni) count_ok);
-  rank_h : assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok);
-  select_h : assert property (@(posedge clk_i) disable iff (!rst_ni) select_ok);
-
   full_long_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     check && long_q && (keep_i == active_t'(L_MAX)) && (valid_i == '1));
   full_short_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
     check && !long_q && (keep_i == active_t'(SHORT_L)));
 `else
-  inputs_held_m : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs_held);
   inputs_ok_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     (cycle_q != 3'd0) |-> inputs_ok);
 
@@ -228,11 +220,14 @@ module pcp_list_sort_props
     check |-> survivors_ok);
   rows_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
     check |-> rows_ok);
+`endif
+
+  inputs_held_m : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs_held);
+
   cycle_h : assert property (@(posedge clk_i) disable iff (!rst_ni) cycle_q <= last);
   compare_h : assert property (@(posedge clk_i) disable iff (!rst_ni) compare_ok);
   count_h : assert property (@(posedge clk_i) disable iff (!rst_ni) count_ok);
   rank_h : assert property (@(posedge clk_i) disable iff (!rst_ni) rank_ok);
   select_h : assert property (@(posedge clk_i) disable iff (!rst_ni) select_ok);
-`endif
 
 endmodule
