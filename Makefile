@@ -37,8 +37,9 @@ VERILATOR_BUILD = --build -j $(VERILATOR_JOBS) --output-groups 0
 
 # The models compile their construction code without optimization, because at -O1 one of the
 # data model's files took 316 s of CPU time to compile and at -O0 14 s, with the same results and
-# coverage data. The harness and the evaluation code keep the level that is given, -O1 for the
-# top-level models.
+# coverage data. The harness and the evaluation code take -O1 in every model, the decode core's
+# and the list manager's included: at -O2 one file of the core's model took 498 s of CPU time and
+# the whole model 944 s, at -O1 7 s and 172 s, for a run of its layout geometry 10 % longer.
 verilator_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1) -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_OPT := $(call verilator_opt,-O1)
 

@@ -10,7 +10,7 @@ CORE_DEFINES_pnr     := -DPCP_LANES=16 -DPCP_N_MAX_LOG2=12
 
 core_flags = --cc --exe $(VERILATOR_BUILD) --assert $(CORE_COVERAGE) -Wno-fatal -Wno-lint -Wno-style -Irtl \
   --top-module pcp_dec_core $(CORE_DEFINES_$(1)) $(CORE_RTL) \
-  -CFLAGS "-std=c++17 $(CORE_DEFINES_$(1)) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common" $(call verilator_opt,-O2) \
+  -CFLAGS "-std=c++17 $(CORE_DEFINES_$(1)) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common" $(VERILATOR_OPT) \
   $(CORE_TB_CPP)
 
 $(CORE_BUILD)/%/vl/Vpcp_dec_core: $(CORE_TB_DEPS) $(COV_STAMP)

@@ -11,7 +11,7 @@ $(LIST_BUILD)/%/vl/Vpcp_list: $(LIST_TB_DEPS) $(COV_STAMP)
 	@mkdir -p $(@D)
 	verilator --cc --exe $(VERILATOR_BUILD) --assert $(LIST_COVERAGE) -Wno-fatal -Wno-lint -Wno-style -Irtl \
 	  --top-module pcp_list $(LIST_DEFINES_$*) $(LIST_RTL) \
-	  -CFLAGS "-std=c++17 $(LIST_DEFINES_$*) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common" $(call verilator_opt,-O2) \
+	  -CFLAGS "-std=c++17 $(LIST_DEFINES_$*) -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common" $(VERILATOR_OPT) \
 	  $(LIST_TB_CPP) --Mdir $(@D) -o Vpcp_list
 
 # the default build, then the reduced layout build with a shorter run
