@@ -129,11 +129,32 @@ run_item() {
 }
 export -f copy_tree apply_fault judge run_test slug build_base baseline mutant run_item
 
+# A whole suite that make test passed on these same sources is not run again on an unchanged copy,
+# because that run was the same. Its log stands as the baseline.
+from_make_test() {
+  local name=${1#test-} log=$root/build/test/${1#test-}.log
+  [ "$(cat "$root/build/test/$name.rc" 2> /dev/null)" = 0 ] &&
+    grep -qE "^$name: [0-9]+ passed, 0 failed\$" "$log" &&
+    [ -z "$(find "$root/rtl" "$root/dv" "$root/sw" "$root/tools" "$root/Makefile" -newer "$log" -type f -print -quit)" ]
+}
+tests=$(cut -f6 <<< "$rows" | sort -u)
+run_tests=
+for test in $tests; do
+  if [[ $test != *:* ]] && from_make_test "$test"; then
+    echo passed > "$out/base-$(slug "$test").result"
+    echo "baseline $test: passed in make test (build/test/${test#test-}.log)"
+  else
+    run_tests+="$test"$'\n'
+  fi
+done
+tests=$(sed '/^$/d' <<< "$run_tests")
+export tests
+
 # The unchanged copy of each suite is built first, which also fills the compiler cache for its
 # rows. Every catching test must pass on it.
-tests=$(cut -f6 <<< "$rows" | sort -u)
-export tests
-cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'build_base "$0"'
+if [ -n "$tests" ]; then
+  cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'build_base "$0"'
+fi
 
 # The baseline tests and the rows then run side by side, the longest first. A test is expected
 # to take its suite's build, and for a whole suite the time that make test gave it, since a row
@@ -158,7 +179,7 @@ status=0
 killed=0
 survived=0
 waived=0
-for test in $tests; do
+for test in $(cut -f6 <<< "$rows" | sort -u); do
   result=$(cat "$out/base-$(slug "$test").result" 2>/dev/null || echo error)
   if [ "$result" != passed ]; then
     echo "baseline $test: $result (see build/mutants/base-$(slug "$test").log)"
