@@ -160,7 +160,10 @@ $(BUILDS:%=lint-%) lint-pnr: lint-%:
 # suite then builds its own models, and all builds share the job slots of this make.
 TEST_LOG     := $(BUILD)/test
 TEST_TIMEOUT ?= 3600
-TEST_FIRST   := test-top test-data test-core test-top-sim test-data-nolist test-data-nocombine test-enc
+# The core's default run is one process of about 800 s of CPU time, the longest chain of any
+# suite, so the core goes first.
+TEST_FIRST   := test-core test-data test-top test-list test-top-sim test-dma test-data-nocombine test-enc \
+                test-nodes test-model test-data-nolist
 TEST_ORDER    = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 test_taken    = $(foreach test,$(TESTS),$(TEST_SHARED_$(test)))
 TEST_SHARED   = $(sort $(foreach model,$(test_taken),$(if $(word 2,$(filter $(model),$(test_taken))),$(model))))
