@@ -1671,10 +1671,15 @@ and ``test-prof``) also the cases that kill the fault and a cycle limit for
 each case (``test-data:decode_small:400000``). Such a run builds only the
 default configuration, and the testbench stops a case at its limit, which
 counts as a failure. The limits are about four times the cycles that the
-cases take on the unchanged design. Every test named in the table first runs
-on an unchanged copy and must pass there. The rows run side by side, one per
-core, and a compiler cache shares the unchanged parts of the builds between
-the copies.
+cases take on the unchanged design. Every test named in the table must pass
+on the unchanged design. A test with cases first runs on an unchanged copy. A
+whole suite is taken from ``make test`` when that run passed and no source
+has changed since, because the run would be the same, and otherwise it also
+runs on an unchanged copy. The rows run side by side, one per core, and a
+compiler cache shares the unchanged parts of the builds between the copies.
+The decode core testbench ends a mutant run at the first set of jobs with a
+failure (``+fail_fast``), as the top-level, data and encoder testbenches end
+at their first failing case.
 
 The top-level tests of the review findings DR-23 to DR-29 were each run
 against a planted fault that breaks the finding's fix (rows ``m067`` to

@@ -662,6 +662,7 @@ std::vector<int8_t> noisy_codeword(pcp::Rng& rng, const std::vector<uint8_t>& fr
 struct Suite {
   int passed = 0;
   int failed = 0;
+  bool fail_fast = false;
   uint32_t next_tag = 1;
   int next_buf = 0;
   int next_id = 0;
@@ -748,6 +749,11 @@ struct Suite {
         std::printf("  %-44s %s  cycles %6u  bound %6" PRIu64 "\n", jobs[i].name.c_str(), ok ? "pass" : "FAIL",
                     results[i].cycles, jobs[i].table_bound);
       }
+    }
+    // a mutant run ends at the first set of jobs with a failure
+    if (fail_fast && failed > 0) {
+      std::printf("core: %d passed, %d failed\n", passed, failed);
+      std::exit(1);
     }
   }
 };
@@ -1638,16 +1644,19 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   bool quick = false;
   bool long_only = false;
+  bool fail_fast = false;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (std::strcmp(argv[i], "+quick") == 0) quick = true;
     if (std::strcmp(argv[i], "+part=long") == 0) long_only = true;
+    if (std::strcmp(argv[i], "+fail_fast") == 0) fail_fast = true;
   }
   std::printf("core: lanes %d, n max %d, seed %" PRIu64 "%s\n", kLanes, 1 << kNMaxLog2, seed,
               long_only ? ", lists of 16 and 32 paths only" : "");
 
   Bench bench(seed);
   Suite suite;
+  suite.fail_fast = fail_fast;
 
   if (!long_only) run_released_sizes(bench, suite, quick);
   run_long_lists(bench, suite, quick);

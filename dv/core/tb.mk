@@ -22,12 +22,13 @@ $(CORE_BUILD)/%/sim/Vpcp_dec_core: $(CORE_TB_DEPS)
 	@mkdir -p $(@D)
 	$(SIM_VERILATE) $(call core_flags,$*) --Mdir $(@D) -o Vpcp_dec_core
 
-# the default build, then the reduced layout build with a shorter run
+# The default build, then the reduced layout build with a shorter run. A mutant run stops at its
+# first failure, because the default run alone takes about 800 s of CPU time.
 CORE_BUILDS        := default pnr
 CORE_MODEL_default := $(CORE_BUILD)/default/vl/Vpcp_dec_core
 CORE_MODEL_pnr     := $(CORE_BUILD)/pnr/vl/Vpcp_dec_core
-CORE_ARGS_default  := +seed=$(CORE_SEED)
-CORE_ARGS_pnr      := +seed=$(CORE_SEED) +quick
+CORE_ARGS_default  := +seed=$(CORE_SEED) $(if $(FAIL_FAST),+fail_fast)
+CORE_ARGS_pnr      := +seed=$(CORE_SEED) +quick $(if $(FAIL_FAST),+fail_fast)
 TEST_MODELS_test-core := $(foreach build,$(CORE_BUILDS),$(CORE_MODEL_$(build)))
 
 test-core: $(if $(FAIL_FAST),,$(TEST_MODELS_test-core))
