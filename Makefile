@@ -37,8 +37,9 @@ VERILATOR_BUILD = --build -j $(VERILATOR_JOBS) --output-groups 0
 
 # The models compile their construction code without optimization, because at -O1 one of the
 # data model's files took 316 s of CPU time to compile and at -O0 14 s, with the same results and
-# coverage data. The harness and the evaluation code keep the level that is given, -O1 for the
-# top-level models.
+# coverage data. The harness and the evaluation code take -O1 in every model, the decode core's
+# and the list manager's included: at -O2 one file of the core's model took 498 s of CPU time and
+# the whole model 944 s, at -O1 7 s and 172 s, for a run of its layout geometry 10 % longer.
 verilator_opt = -MAKEFLAGS OPT_FAST=$(1) -MAKEFLAGS OPT_GLOBAL=$(1) -MAKEFLAGS OPT_SLOW=-O0
 VERILATOR_OPT := $(call verilator_opt,-O1)
 
@@ -159,7 +160,10 @@ $(BUILDS:%=lint-%) lint-pnr: lint-%:
 # suite then builds its own models, and all builds share the job slots of this make.
 TEST_LOG     := $(BUILD)/test
 TEST_TIMEOUT ?= 3600
-TEST_FIRST   := test-top test-data test-core test-top-sim test-data-nolist test-data-nocombine test-enc
+# The core's default run is one process of about 800 s of CPU time, the longest chain of any
+# suite, so the core goes first.
+TEST_FIRST   := test-core test-data test-top test-list test-top-sim test-dma test-data-nocombine test-enc \
+                test-nodes test-model test-data-nolist
 TEST_ORDER    = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 test_taken    = $(foreach test,$(TESTS),$(TEST_SHARED_$(test)))
 TEST_SHARED   = $(sort $(foreach model,$(test_taken),$(if $(word 2,$(filter $(model),$(test_taken))),$(model))))
