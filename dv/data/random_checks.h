@@ -180,6 +180,7 @@ class TrafficChecks : public Stimulus {
                         : job.fault == Fault::mask ? (job.decode ? kDecMaskRead : kEncMaskRead)
                                                    : (job.decode ? kLlrRead : kPayloadRead);
     uint64_t drained = 0;
+    bool data_started = false, list_started = false;
     for (size_t i = job.put_log; i < log.size(); ++i) {
       const AxiAccess& a = log[i];
       if (a.write) continue;
@@ -189,9 +190,14 @@ class TrafficChecks : public Stimulus {
       const bool on_list = walks && a.id == kListRead && overlaps(lo, hi, list);
       if (!on_data && !on_list) continue;
 
-      // a later job's transfer on the same combining buffer starts again at its first byte
+      // A later job's transfer on the same combining buffer reads the first line again. The failed
+      // transfer's own first burst can come after the error, because the first piece's bursts may
+      // follow a failed read of the next list entry, so only a second read of the line ends the walk.
       const Pieces& region = on_data ? data : list;
-      if (a.cycle > error_at && !region.empty() && lo == (region.front().first & ~uint64_t(15))) break;
+      const bool first_line = !region.empty() && lo == (region.front().first & ~uint64_t(15));
+      bool& started = on_data ? data_started : list_started;
+      if (first_line && started && a.cycle > error_at) break;
+      started = started || first_line;
       if (read_done[i] == 0) return UINT64_MAX;
       drained = std::max(drained, read_done[i]);
     }
