@@ -70,8 +70,10 @@ FORMAL_TASKS_list_sort := prove_small cover
 FORMAL_TASKS_dma_wr := bmc cover
 FORMAL_TASKS_dma    := bmc cover
 
-# the longest tasks start first, so that under -j the short ones fill in beside them
-FORMAL_LONGEST     := list.prove_full list_sort.prove_small list.prove_half llr_rank.prove dma.cover dma_wr.bmc dma.bmc dma_wr.cover
+# The longest tasks start first, in the order of their run times with two jobs, so that under -j
+# the short ones fill in beside them.
+FORMAL_LONGEST     := list_sort.prove_small list.cover list.prove_full llr_rank.prove list.prove_half dma_wr.cover \
+                      dma_wr.bmc dma.cover chase.prove dma.bmc
 FORMAL_TASKS       := $(foreach proof,$(FORMAL_PROOFS),$(foreach task,$(or $(FORMAL_TASKS_$(proof)),prove cover), \
                         $(proof).$(task)))
 FORMAL_RESULTS     := $(patsubst %,$(FORMAL_BUILD)/%.result,$(foreach task,$(FORMAL_LONGEST),$(filter $(task),$(FORMAL_TASKS))) \
