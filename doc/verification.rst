@@ -1714,13 +1714,12 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the RTL under
 Verilator and, in the same run, counts the design's cover properties and the
-test plan's cover points. The top-level models of ``make test`` are built
-with coverage, so after ``make test`` the target builds only the unit models
-below. The top-level and data testbenches leave their data beside their
-models in ``make test``, and a run of them that is newer than the model is
-taken as it is. Both spread their tests over ``JOBS`` worker processes, the
-longest first, and each test writes a coverage file of its own. Every other suite runs again with its data written to
-``build/coverage``, where each run has a folder of its own.
+test plan's cover points. Every Verilator model that ``make test`` runs is
+built with coverage, and each run below leaves its log and data in
+``build/coverage/<suite>/<build>``, so the target normally builds and runs
+nothing and only merges and reports. A run whose log, closing line or data
+is missing, or that is older than a source file or the coverage flags, is
+run again by its suite first.
 
 .. list-table::
    :header-rows: 1
