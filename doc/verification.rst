@@ -1825,11 +1825,26 @@ each case (``test-data:decode_small:400000``). Such a run builds only the
 default configuration, and the testbench stops a case at its limit, which
 counts as a failure. The limits are about four times the cycles that the
 cases take on the unchanged design. Every test named in the table must pass
-on the unchanged design. A test with cases first runs on an unchanged copy. A
-whole suite is taken from ``make test`` when that run passed and no source
-has changed since, because the run would be the same, and otherwise it also
-runs on an unchanged copy. The rows run side by side, one per core, and a
-compiler cache shares the unchanged parts of the builds between the copies.
+on the unchanged design.
+
+The rows of the suites that run on Verilator share one copy, in which
+``dv/mutants/schema.py`` puts every fault behind its row's number: a
+procedural assignment becomes ``if (pcp_mutant_q == 27) <faulty line> else
+<line>``, a continuous assignment the same choice in an ``always_comb``
+block, and an ``if`` condition a choice between the two conditions. Each
+mutated module reads the number once, from the environment variable
+``PCP_MUTANT``, so every model of that copy is built once and each row is a
+run with its number set. With no number set the copy is the unchanged design
+line for line. A row of another shape (a line that continues an expression,
+or a line in a package) and every row of the suites that run on the
+simulator get a copy of their own, with the fault applied as text.
+
+A test with cases first runs on the shared copy with no number set, or on an
+unchanged copy for the other suites. A whole suite is taken from
+``make test`` when that run passed and no source has changed since, because
+the run would be the same, and otherwise it runs in the same way as a test
+with cases. The rows run side by side, one per core, and a compiler cache shares the
+unchanged parts of the builds between the copies.
 The decode core testbench ends a mutant run at the first set of jobs with a
 failure (``+fail_fast``), as the top-level, data and encoder testbenches end
 at their first failing case.

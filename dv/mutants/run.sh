@@ -67,12 +67,12 @@ judge() {
   fi
 }
 
-# suite[:cases[:cycles]] to make arguments; each run of a copy writes under its own folder
+# suite[:cases[:cycles]] to make arguments; each run writes under its own folder of the copy
 run_test() {
-  local dir=$1 test=$2 log=$3 rc=0 suite cases cycles
+  local dir=$1 test=$2 log=$3 name=${4:-$(slug "$2")} rc=0 suite cases cycles
   IFS=: read -r suite cases cycles <<< "$test"
   # shellcheck disable=SC2086
-  timeout --kill-after=30 "$limit" make -C "$dir" $MAKE_ARGS "$suite" RUN_ROOT="build/partial/$(slug "$test")" \
+  timeout --kill-after=30 "$limit" make -C "$dir" $MAKE_ARGS "$suite" RUN_ROOT="build/partial/$name" \
     CASES="${cases//,/ }" CASE_ARGS="${cycles:++cycle_limit=$cycles}" > "$log" 2>&1 || rc=$?
   judge "$log" "$rc"
 }
@@ -83,8 +83,11 @@ slug() { tr ':,' '__' <<< "$1"; }
 # the unchanged copy of one suite, with its models built and the time that took
 build_base() {
   local suite=$1 dir=$out/base-$1 cases start
-  copy_tree "$dir"
   cases=$(grep -E "^$suite(:|\$)" <<< "$tests" | head -n 1 | cut -s -d: -f2)
+  if in_schema "$suite"; then
+    return
+  fi
+  copy_tree "$dir"
   start=$SECONDS
   # shellcheck disable=SC2086
   make -C "$dir" $MAKE_ARGS "models-${suite#test-}" CASES="${cases//,/ }" > "$out/base-$suite.build.log" 2>&1 || true
@@ -96,6 +99,11 @@ build_base() {
 # the copy, because the copies of every suite would not fit on a small disk beside the rows.
 baseline() {
   local test=$1 suite=${1%%:*}
+  if in_schema "$suite"; then
+    env -u PCP_MUTANT bash -c 'run_test "$0" "$1" "$2" "$3"' "$schema" "$test" "$out/base-$(slug "$test").log" \
+      "base-$(slug "$test")" > "$out/base-$(slug "$test").result"
+    return
+  fi
   run_test "$out/base-$suite" "$test" "$out/base-$(slug "$test").log" > "$out/base-$(slug "$test").result"
   flock "$out/base-$suite.left" bash -c \
     'left=$(($(cat "$0") - 1)); echo $left > "$0"; [ $left -gt 0 ] || rm -rf "$1"' "$out/base-$suite.left" "$out/base-$suite"
@@ -104,6 +112,16 @@ baseline() {
 mutant() {
   local id file line old new test waiver dir result start=$SECONDS
   IFS=$'\t' read -r id file line old new test waiver <<< "$1"
+  if grep -qx "$id" <<< "$placed"; then
+    result=$(PCP_MUTANT=${id#m} run_test "$schema" "$test" "$out/$id.log" "$id")
+    case $result in
+      failed) result=killed ;;
+      passed) result=survived ;;
+    esac
+    echo "$result" > "$out/$id.result"
+    echo $((SECONDS - start)) > "$out/$id.time"
+    return
+  fi
   dir=$out/$id
   copy_tree "$dir"
   if ! apply_fault "$dir/$file" "$line" "$old" "$new"; then
@@ -127,7 +145,25 @@ run_item() {
     *) mutant "${1#*$'\t'}" ;;
   esac
 }
-export -f copy_tree apply_fault judge run_test slug build_base baseline mutant run_item
+in_schema() { grep -qx "$1" <<< "$schema_suites"; }
+export -f copy_tree apply_fault judge run_test slug build_base baseline mutant run_item in_schema
+
+# Rows of the Verilator suites share one copy, in which schema.py puts each fault behind its row's
+# number and PCP_MUTANT picks one at run time, so that each suite's models are built once for all
+# of them. With no number set the copy is the unchanged design, line for line. Rows of another
+# shape, and those of the suites that run on the simulator, get a copy of their own.
+schema=$out/schema
+verilated=" test-core test-data test-dma test-enc test-list test-nodes test-prof test-rank test-top "
+candidates=$(awk -F '\t' -v suites="$verilated" '{ split($6, part, ":") } index(suites, " " part[1] " ")' <<< "$rows")
+placed=
+if [ -n "$candidates" ]; then
+  copy_tree "$schema"
+  placed=$(python3 "$root/dv/mutants/schema.py" "$schema" <<< "$candidates")
+fi
+schema_suites=$(awk -F '\t' -v ids=" $(echo $placed) " 'index(ids, " " $1 " ") { split($6, part, ":"); print part[1] }' \
+  <<< "$rows" | sort -u)
+export schema placed schema_suites
+echo "mutants: $(grep -c . <<< "$placed") rows share one copy, $(($(grep -c . <<< "$rows") - $(grep -c . <<< "$placed"))) have their own"
 
 # A whole suite that make test passed on these same sources is not run again on an unchanged copy,
 # because that run was the same. Its log stands as the baseline.
@@ -150,8 +186,21 @@ done
 tests=$(sed '/^$/d' <<< "$run_tests")
 export tests
 
-# The unchanged copy of each suite is built first, which also fills the compiler cache for its
-# rows. Every catching test must pass on it.
+# The shared copy's models come first, one suite after another so that the top-level and data
+# suites share the compiled design, with every core. A suite whose table names it whole builds
+# every configuration, and one named only with cases the default build alone.
+for suite in $(grep -x -e test-data -e test-top <<< "$schema_suites") \
+             $(grep -v -x -e test-data -e test-top <<< "$schema_suites"); do
+  whole=$(cut -f6 <<< "$rows" | grep -cx -- "$suite" || true)
+  start=$SECONDS
+  # shellcheck disable=SC2086
+  make -C "$schema" --no-print-directory -j"$jobs" VERILATOR_JOBS="$jobs" FAIL_FAST=1 "models-${suite#test-}" \
+    $([ "$whole" -gt 0 ] || echo CASES=any) > "$out/schema-$suite.build.log" 2>&1 || true
+  echo "schema $suite: models built in $((SECONDS - start)) s"
+done
+
+# The unchanged copy of each other suite is built next, which also fills the compiler cache for
+# its rows. Every catching test must pass on its copy, or on the shared copy with no fault chosen.
 if [ -n "$tests" ]; then
   cut -d: -f1 <<< "$tests" | sort -u | tr '\n' '\0' | xargs -0 -n 1 -P "$jobs" bash -c 'build_base "$0"'
 fi
