@@ -66,8 +66,9 @@ inline CplRecord record_from_image(const uint8_t* b) {
   r.c.ring_index = uint16_t(get_le(&b[0x0A], 2));
   r.c.cycles = uint32_t(get_le(&b[0x0C], 4));
   r.c.select_cycles = uint32_t(get_le(&b[0x10], 4));
+  r.c.crc_pass = uint32_t(get_le(&b[0x14], 4));
   r.reserved_zero = (b[0x06] & 0xF8) == 0;
-  for (unsigned i = 0x14; i < 0x20; i++) r.reserved_zero = r.reserved_zero && b[i] == 0;
+  for (unsigned i = 0x18; i < 0x20; i++) r.reserved_zero = r.reserved_zero && b[i] == 0;
   r.c.reserved_zero = r.reserved_zero;
   return r;
 }

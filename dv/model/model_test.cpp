@@ -951,22 +951,22 @@ void test_chase_fields() {
   bad.flags = chase_flags(4, 16);
   check(validate(bad, true, reduced) == ST_OK, "chase at L = 1 in an SC-only build");
 
-  // record byte 0x09 is a field, the reserved bytes are 0x14 to 0x1F
+  // record byte 0x09 is a field, the reserved bytes are 0x18 to 0x1F
   Completion record;
   record.chase = CPL_CHASE_RAN | CPL_CHASE_PASSED | 37;
   std::vector<uint8_t> bytes = pack_completion(record);
   const Completion back = unpack_completion(bytes);
   check(bytes[0x09] == 0xE5 && back.chase == 0xE5 && back.reserved_zero, "completion CHASE byte");
-  bytes[0x14] = 1;
-  check(!unpack_completion(bytes).reserved_zero, "completion reserved byte 0x14");
-  bytes[0x14] = 0;
+  bytes[0x18] = 1;
+  check(!unpack_completion(bytes).reserved_zero, "completion reserved byte 0x18");
+  bytes[0x18] = 0;
   bytes[0x1F] = 0x80;
   check(!unpack_completion(bytes).reserved_zero, "completion reserved byte 0x1F");
   bytes[0x1F] = 0;
   const CplRecord image = record_from_image(bytes.data());
   check(image.c.chase == 0xE5 && image.reserved_zero, "record image CHASE byte");
-  bytes[0x15] = 2;
-  check(!record_from_image(bytes.data()).reserved_zero, "record image reserved byte 0x15");
+  bytes[0x19] = 2;
+  check(!record_from_image(bytes.data()).reserved_zero, "record image reserved byte 0x19");
 
   record.status = ST_OK;
   record.attempts = 5;
@@ -1844,6 +1844,533 @@ void test_list32_crc_selection() {
   check(found.seed != 0 && selected, "at L = 32 the first passing rank is selected, a wrong path past rank 0");
 }
 
+// packed jobs
+
+// a build with both packed data paths, as the next release will have them
+Build packed_build(int lanes = 64, int n_max_log2 = 15) {
+  Build build;
+  build.lanes = lanes;
+  build.n_max_log2 = n_max_log2;
+  build.pack_decode_en = true;
+  build.pack_encode_en = true;
+  return build;
+}
+
+// LLR bytes of the E transmitted positions of a codeword, noiseless when ebn0 is below zero
+std::vector<uint8_t> transmitted_llrs(const std::vector<uint8_t>& codeword, int e, bool puncture, double ebn0,
+                                      double rate, Rng& rng) {
+  const int length = int(codeword.size());
+  std::vector<int8_t> llrs(length);
+  if (ebn0 < 0) {
+    for (int i = 0; i < length; ++i) llrs[i] = int8_t((codeword[i] ? -1 : 1) * int(1 + rng.below(127)));
+  } else {
+    llrs = quantize(bpsk_awgn(codeword, ebn0, rate, rng), 8.0);
+  }
+  const int first = puncture ? length - e : 0;
+  return std::vector<uint8_t>(llrs.begin() + first, llrs.begin() + first + e);
+}
+
+struct PackedTally {
+  int jobs = 0;
+  int frames = 0;
+  int mixed = 0;
+  int all_pass = 0;
+  int none_pass = 0;
+};
+
+// one packed job against each of its frames decoded alone as a one-frame L = 1 job
+bool packed_matches_alone(const Descriptor& desc, const std::vector<uint8_t>& frozen, int frames, double ebn0, Rng& rng,
+                          PackedTally& tally) {
+  const bool puncture = desc.flags & FLAG_PUNCTURE;
+  const double rate = double(desc.k - desc.crc_len) / desc.e;
+  std::vector<uint8_t> input;
+  std::vector<std::vector<uint8_t>> frame_inputs;
+  for (int f = 0; f < frames; ++f) {
+    const std::vector<uint8_t> payload = random_bits(desc.k - desc.crc_len, rng);
+    const std::vector<uint8_t> codeword =
+        encode_codeword(attach_crc(payload, desc.crc_len, desc.crc_poly, desc.crc_init), frozen);
+    frame_inputs.push_back(transmitted_llrs(codeword, desc.e, puncture, ebn0, rate, rng));
+    input.insert(input.end(), frame_inputs.back().begin(), frame_inputs.back().end());
+  }
+
+  Descriptor packed = desc;
+  packed.frames = uint8_t(frames - 1);
+  const std::vector<uint8_t> mask = pack_bits(frozen);
+  const DecodeJob job = decode_job(packed, 9, mask, input, {}, packed_build(), true);
+  if (job.record.status != ST_OK || job.record.list_used != 1 || job.record.attempts != 1 || job.record.chase != 0)
+    return false;
+  if (job.output.size() != decode_out_bytes(desc, frames) || job.codeword.size() != frames * frozen.size())
+    return false;
+  if (job.bound != bound_packed(job.records, desc.n_log2, 64, frames) || job.attempt_bounds.size() != 1) return false;
+
+  Descriptor single = desc;
+  single.frames = 0;
+  const size_t result_bytes = decode_out_bytes(desc);
+  const size_t length = frozen.size();
+  uint32_t passes = 0;
+  for (int f = 0; f < frames; ++f) {
+    const DecodeJob alone = decode_job(single, 9, mask, frame_inputs[f], {}, Build());
+    if (alone.record.status != ST_OK || alone.record.crc_pass != 0) return false;
+    if (!std::equal(alone.output.begin(), alone.output.end(), job.output.begin() + f * result_bytes)) return false;
+    if (!std::equal(alone.codeword.begin(), alone.codeword.end(), job.codeword.begin() + f * length)) return false;
+    if (alone.record.flags & CPL_CRC_OK) passes |= 1u << f;
+  }
+  const uint32_t every = frames == 32 ? 0xFFFFFFFFu : (1u << frames) - 1;
+  const bool crc_ok = desc.crc_len > 0 && passes == every;
+  ++tally.jobs;
+  tally.frames += frames;
+  if (desc.crc_len > 0) {
+    if (passes == every) ++tally.all_pass;
+    else if (passes == 0) ++tally.none_pass;
+    else ++tally.mixed;
+  }
+  return job.record.crc_pass == passes && job.record.flags == (crc_ok ? CPL_CRC_OK : 0);
+}
+
+void test_packed_frames() {
+  Rng rng(0x9AC4ED);
+  PackedTally tally;
+  bool match = true;
+  for (int n : {5, 6, 8, 10, 12}) {
+    const int length = 1 << n;
+    for (int frames : {2, 3, 7, 31, 32}) {
+      int padded = 1;
+      while (padded < frames) padded <<= 1;
+      if (padded * length > 32768) continue;
+      for (int variant = 0; variant < 4; ++variant) {
+        // full length, shortened to an odd E, punctured to an odd E
+        const bool puncture = variant == 3;
+        const int e = variant < 2 ? length : (length / 2 + 1 + int(rng.below(length / 2 - 1))) | 1;
+        const int k = 8 + int(rng.below(e - 8));
+        const int crc_len = variant == 0 ? 0 : n <= 6 ? 6 : 11;
+        const uint16_t flags = uint16_t((puncture ? FLAG_PUNCTURE : 0) | (variant == 2 ? FLAG_OUT_CODEWORD : 0));
+        const double ebn0 = variant == 0 || (variant == 3 && frames % 2) ? -1.0 : 0.5 + 0.25 * rng.below(9);
+        Descriptor desc;
+        desc.n_log2 = uint8_t(n);
+        desc.k = uint16_t(k);
+        desc.e = uint16_t(e);
+        desc.crc_len = uint8_t(crc_len);
+        desc.crc_poly = crc_len == 6 ? 0x21 : crc_len == 11 ? 0x621 : 0;
+        desc.crc_init = crc_len ? 0x15 : 0;
+        desc.flags = flags;
+        const std::vector<uint8_t> frozen = rate_matched_mask(n, k, e, puncture, 1.5);
+        const bool same = packed_matches_alone(desc, frozen, frames, ebn0, rng, tally);
+        if (!same)
+          std::printf("  packed job differs: N %d K %d E %d C %d flags %x F %d Eb/N0 %.2f\n", length, k, e, crc_len,
+                      flags, frames, ebn0);
+        match = match && same;
+      }
+    }
+  }
+  std::printf("  packed jobs: %d jobs, %d frames, CRC of every frame passed in %d, of none in %d, of some in %d\n",
+              tally.jobs, tally.frames, tally.all_pass, tally.none_pass, tally.mixed);
+  check(match, "every frame of a packed decode equals the frame decoded alone, N 32 to 4096, F 2 to 32");
+  check(tally.mixed > 0 && tally.all_pass > 0, "packed jobs with CRCs that pass on some frames and on every frame");
+
+  // K = N, a leaf root, and one information bit
+  bool corners = true;
+  for (int k : {32, 1, 31}) {
+    Descriptor desc;
+    desc.n_log2 = 5;
+    desc.k = uint16_t(k);
+    desc.e = 32;
+    corners = corners && packed_matches_alone(desc, frozen_bhattacharyya(5, k, 2.0), 32, 1.0, rng, tally);
+  }
+  check(corners, "packed jobs of rate-1, REP and SPC roots at N = 32 and F = 32");
+
+  // the byte is read only with PACK_EN
+  Descriptor desc;
+  desc.n_log2 = 8;
+  desc.k = 100;
+  desc.e = 256;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(8, 100, 2.0);
+  std::vector<uint8_t> input(256 * 4);
+  for (auto& byte : input) byte = uint8_t(rng.next());
+  const DecodeJob clean = decode_job(desc, 1, pack_bits(frozen), input, {}, packed_build(), false);
+  bool ignored = clean.record.status == ST_OK;
+  for (uint8_t junk : {0x03, 0x1F, 0xFF}) {
+    Descriptor dirty = desc;
+    dirty.frames = junk;
+    const DecodeJob job = decode_job(dirty, 1, pack_bits(frozen), input, {}, packed_build(), false);
+    ignored = ignored && job.record.status == ST_OK && job.output == clean.output && job.bound == clean.bound &&
+              job.record.crc_pass == 0;
+  }
+  check(ignored, "byte 0x0D is ignored while PACK_EN is clear");
+  desc.frames = 3;
+  const DecodeJob four = decode_job(desc, 1, pack_bits(frozen), input, {}, packed_build(), true);
+  check(four.record.status == ST_OK && four.output.size() == 4 * 12 &&
+            std::equal(clean.output.begin(), clean.output.end(), four.output.begin()),
+        "FRAMES of 3 reads four frames and writes frame 0 first");
+}
+
+// packed encode: frame f's payload from byte f·ceil((K − C)/8), its output from byte f·ceil(E/8)
+void test_packed_encode() {
+  Rng rng(0xE4C0DE);
+  bool match = true;
+  bool tails = true;
+  for (int n : {5, 9, 15}) {
+    const int length = 1 << n;
+    for (bool puncture : {false, true}) {
+      const int e = (length / 2 + 1 + int(rng.below(length / 2 - 1))) | 1;
+      const int k = 12 + int(rng.below(e - 12));
+      const std::vector<uint8_t> frozen = rate_matched_mask(n, k, e, puncture, 1.0);
+      Descriptor desc;
+      desc.n_log2 = uint8_t(n);
+      desc.k = uint16_t(k);
+      desc.e = uint16_t(e);
+      desc.crc_len = 11;
+      desc.crc_poly = 0x621;
+      desc.flags = puncture ? FLAG_PUNCTURE : 0;
+      const int frames = n == 15 ? 32 : 5;
+      desc.frames = uint8_t(frames - 1);
+      const size_t payload_bytes = encode_in_bytes(desc);
+      std::vector<uint8_t> payload(payload_bytes * frames);
+      for (auto& byte : payload) byte = uint8_t(rng.next());
+      const EncodeJob job = encode_job(desc, 2, pack_bits(frozen), payload, packed_build(), true);
+      match = match && job.record.status == ST_OK && job.output.size() == encode_out_bytes(desc, frames);
+      Descriptor single = desc;
+      single.frames = 0;
+      const size_t out_bytes = encode_out_bytes(desc);
+      for (int f = 0; f < frames && match; ++f) {
+        const std::vector<uint8_t> part(payload.begin() + f * payload_bytes, payload.begin() + (f + 1) * payload_bytes);
+        const EncodeJob alone = encode_job(single, 2, pack_bits(frozen), part, Build());
+        match = match && std::equal(alone.output.begin(), alone.output.end(), job.output.begin() + f * out_bytes);
+        tails = tails && (job.output[(f + 1) * out_bytes - 1] >> (e % 8)) == 0;
+      }
+    }
+  }
+  check(match, "every frame of a packed encode equals the frame encoded alone");
+  check(tails, "each packed encode frame ends on a byte with its unused high bits zero");
+}
+
+void test_packed_bound() {
+  Rng rng(0xB0D);
+  bool same = true;
+  int profiles = 0;
+  for (int trial = 0; trial < 300; ++trial) {
+    const int n = 5 + rng.below(8);
+    const std::vector<uint8_t> records = compile_profile(random_mask(1 << n, rng));
+    for (int lanes : {16, 64}) {
+      same = same && bound_packed(records, n, lanes, 1) == bound_l1(records, n, lanes);
+      ++profiles;
+    }
+  }
+  for (const auto& code : {std::make_pair(15, 29492), std::make_pair(11, 1723), std::make_pair(10, 512)}) {
+    const std::vector<uint8_t> records = compile_profile(frozen_bhattacharyya(code.first, code.second, 4.0));
+    for (int lanes : {16, 64}) same = same && bound_packed(records, code.first, lanes, 1) == bound_l1(records, code.first, lanes);
+    profiles += 2;
+  }
+  check(same, "packed bound at F = 1 equals the L = 1 bound on " + std::to_string(profiles) + " profiles");
+
+  // N = 64 with a rate-0 left and a rate-1 right child, records 0 1 2, at 16 lanes:
+  //   F = 1: f step ceil(32/16) = 2, rate-0 1, g step 2, rate-1 W = ceil(32/32) = 1, so 6
+  //   F = 2: f step ceil(2·32/16) = 4, rate-0 1, g step 4, rate-1 W = ceil(2·32/32) = 2, so 11
+  //   F = 3: f step ceil(3·32/16) = 6, rate-0 1, g step 6, rate-1 W = ceil(3·32/32) = 3, so 16
+  // and at 64 lanes with F = 32: f step ceil(32·32/64) = 16, 1, 16, W = ceil(32·32/128) = 8, so 41
+  std::vector<uint8_t> half(64, 0);
+  for (int i = 0; i < 32; ++i) half[i] = 1;
+  const std::vector<uint8_t> half_records = compile_profile(half);
+  check(half_records == std::vector<uint8_t>({0, 1, 2}), "packed bound example records");
+  check(bound_packed(half_records, 6, 16, 1) == 6 && bound_l1(half_records, 6, 16) == 6, "packed bound N=64 F=1");
+  check(bound_packed(half_records, 6, 16, 2) == 11, "packed bound N=64 F=2 at 16 lanes");
+  check(bound_packed(half_records, 6, 16, 3) == 16, "packed bound N=64 F=3 at 16 lanes");
+  check(bound_packed(half_records, 6, 64, 32) == 41, "packed bound N=64 F=32 at 64 lanes");
+
+  // N = 32 of REP 8, SPC 8, REP-SPC and rate-1 8, records 0 0 3 4 0 5 2, at 16 lanes:
+  //   F = 1: root f and g ceil(16/16) = 1 each, left f and g ceil(8/16) = 1 each, REP W(8) = 1 + 4 = 5,
+  //          SPC 5, right f and g 1 each, REP-SPC 2, rate-1 W = 1, so 2 + 2 + 5 + 5 + 2 + 2 + 1 = 19
+  //   F = 2: root f and g ceil(32/16) = 2 each, left f and g ceil(16/16) = 1 each, REP W = ceil(16/32) = 1
+  //          so 5, SPC 5, right 1 and 1, REP-SPC 2, rate-1 1, so 4 + 2 + 5 + 5 + 2 + 2 + 1 = 21
+  //   F = 3: root ceil(48/16) = 3 each, left ceil(24/16) = 2 each, REP W = ceil(24/32) = 1 so 5, SPC 5,
+  //          right 2 and 2, REP-SPC 2, rate-1 1, so 6 + 4 + 5 + 5 + 4 + 2 + 1 = 27
+  // and at 64 lanes with F = 32: root ceil(512/64) = 8 each, left ceil(256/64) = 4 each, REP
+  //   W = ceil(256/128) = 2 so 6, SPC 6, right 4 and 4, REP-SPC 2, rate-1 W = 2, so 16 + 8 + 6 + 6 + 8 + 2 + 2 = 48
+  const std::vector<uint8_t> mixed = compile_profile(mask_from("FFFFFFFI FIIIIIII FFFIFIII IIIIIIII"));
+  check(mixed == std::vector<uint8_t>({0, 0, 3, 4, 0, 5, 2}), "packed bound second example records");
+  check(bound_packed(mixed, 5, 16, 1) == 19 && bound_l1(mixed, 5, 16) == 19, "packed bound N=32 F=1");
+  check(bound_packed(mixed, 5, 16, 2) == 21, "packed bound N=32 F=2 at 16 lanes");
+  check(bound_packed(mixed, 5, 16, 3) == 27, "packed bound N=32 F=3 at 16 lanes");
+  check(bound_packed(mixed, 5, 64, 32) == 48, "packed bound N=32 F=32 at 64 lanes");
+
+  // a rate-1 root of 256 keeps its floor of 3 until the words pass it
+  check(bound_packed({2}, 8, 64, 1) == 3 && bound_packed({2}, 8, 64, 2) == 4 && bound_packed({2}, 8, 64, 3) == 6,
+        "packed bound rate-1 root of 256 at F = 1, 2 and 3");
+}
+
+void test_packed_validation() {
+  const Build shipped;
+  const Build packed = packed_build();
+  Descriptor desc;
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1024;
+  desc.crc_len = 11;
+  desc.crc_poly = 0x621;
+
+  // byte 0x0D is ignored without PACK_EN, on every job kind
+  bool ignored = true;
+  std::vector<Descriptor> kinds;
+  for (uint16_t flags : {uint16_t(0), uint16_t(FLAG_OUT_CODEWORD), uint16_t(FLAG_COMBINE), chase_flags(3, 8),
+                         uint16_t(FLAG_IN_SG | FLAG_OUT_SG | FLAG_COMB_SG)}) {
+    Descriptor d = desc;
+    d.flags = flags;
+    kinds.push_back(d);
+  }
+  for (int list_size : {2, 8, 32}) {
+    Descriptor d = desc;
+    d.list_size = uint8_t(list_size);
+    kinds.push_back(d);
+    d.flags = FLAG_ADAPTIVE;
+    kinds.push_back(d);
+  }
+  for (const Descriptor& kind : kinds) {
+    for (uint8_t junk : {0x01, 0x03, 0x1F, 0x20, 0xFF}) {
+      Descriptor d = kind;
+      d.frames = junk;
+      ignored = ignored && validate(d, true, shipped, false) == ST_OK && validate(d, true, packed, false) == ST_OK;
+      ignored = ignored && validate(d, false, shipped, false) == validate(kind, false, shipped, false);
+    }
+  }
+  check(ignored, "FRAMES is ignored on every job kind while PACK_EN is clear");
+
+  // F = 1 with PACK_EN is the same job
+  bool one = true;
+  for (const Descriptor& kind : kinds) {
+    for (const Build& build : {shipped, packed}) {
+      one = one && validate(kind, true, build, true) == validate(kind, true, build, false);
+      one = one && validate(kind, false, build, true) == validate(kind, false, build, false);
+    }
+  }
+  check(one, "FRAMES of 0 with PACK_EN validates as without it");
+
+  // FRAMES above 31, any job kind
+  bool frames_limit = true;
+  for (uint8_t frames : {32, 33, 0x7F, 0xFF}) {
+    Descriptor d = desc;
+    d.frames = frames;
+    frames_limit = frames_limit && validate(d, true, packed, true) == ST_INVALID &&
+                   validate(d, false, packed, true) == ST_INVALID && validate(d, true, shipped, true) == ST_INVALID &&
+                   validate(d, false, shipped, true) == ST_INVALID;
+  }
+  desc.frames = 31;
+  frames_limit = frames_limit && validate(desc, true, packed, true) == ST_OK &&
+                 validate(desc, false, packed, true) == ST_OK;
+  check(frames_limit, "FRAMES above 31 is INVALID, FRAMES of 31 is valid");
+
+  // decode-only restrictions on F > 1, each valid at F = 1
+  struct Rule {
+    const char* what;
+    uint8_t list_size;
+    uint16_t flags;
+  };
+  const Rule rules[] = {{"LIST_SIZE 2", 2, 0},
+                        {"LIST_SIZE 32", 32, 0},
+                        {"ADAPTIVE", 4, FLAG_ADAPTIVE},
+                        {"COMBINE", 1, FLAG_COMBINE},
+                        {"COMBINE with COMB_SG", 1, FLAG_COMBINE | FLAG_COMB_SG},
+                        {"CHASE_T 1", 1, chase_flags(1, 1)},
+                        {"CHASE_T 6", 1, chase_flags(6, 64)}};
+  for (const Rule& rule : rules) {
+    Descriptor d = desc;
+    d.list_size = rule.list_size;
+    d.flags = rule.flags;
+    d.frames = 0;
+    const bool alone = validate(d, true, packed, true) == ST_OK;
+    d.frames = 1;
+    check(alone && validate(d, true, packed, true) == ST_INVALID && validate(d, true, shipped, true) == ST_INVALID,
+          std::string("packed decode with ") + rule.what + " is INVALID");
+    check(validate(d, false, packed, true) != ST_OK || !(rule.flags & ~FLAGS_ENC_VALID),
+          std::string("encode keeps its own flag rule with ") + rule.what);
+  }
+  desc.list_size = 0;
+  desc.frames = 1;
+  check(validate(desc, true, packed, true) == ST_INVALID, "packed decode with LIST_SIZE 0");
+  desc.list_size = 1;
+  desc.frames = 1;
+  desc.flags = uint16_t(FLAG_OUT_CODEWORD | FLAG_PUNCTURE | FLAG_IN_SG | FLAG_OUT_SG);
+  check(validate(desc, true, packed, true) == ST_OK, "packed decode with OUT_CODEWORD, PUNCTURE and scatter lists");
+  desc.flags = chase_flags(0, 64);
+  check(validate(desc, true, packed, true) == ST_OK, "packed decode ignores CHASE_P with T = 0");
+  desc.flags = 0;
+
+  // N and P·N, with P the frame count rounded up to a power of two
+  struct Size {
+    int n_log2;
+    int frames;
+    int n_max_log2;
+    uint8_t status;
+  };
+  const Size sizes[] = {{12, 8, 15, ST_OK},       {12, 5, 15, ST_OK},       {12, 9, 15, ST_INVALID},
+                        {13, 2, 15, ST_INVALID},  {15, 2, 15, ST_INVALID},  {10, 32, 15, ST_OK},
+                        {11, 17, 15, ST_INVALID}, {11, 16, 15, ST_OK},      {5, 32, 15, ST_OK},
+                        {7, 32, 12, ST_OK},       {8, 17, 12, ST_INVALID},  {8, 16, 12, ST_OK},
+                        {12, 2, 12, ST_INVALID},  {11, 2, 12, ST_OK},       {11, 3, 12, ST_INVALID}};
+  for (const Size& size : sizes) {
+    Descriptor d = desc;
+    d.n_log2 = uint8_t(size.n_log2);
+    d.e = uint16_t(1 << size.n_log2);
+    d.k = uint16_t(d.e / 2);
+    d.frames = uint8_t(size.frames - 1);
+    const Build build = packed_build(size.n_max_log2 == 12 ? 16 : 64, size.n_max_log2);
+    char what[96];
+    std::snprintf(what, sizeof what, "packed decode N=%d F=%d N_MAX=%d", 1 << size.n_log2, size.frames,
+                  1 << size.n_max_log2);
+    check(validate(d, true, build, true) == size.status, what);
+    check(validate(d, false, build, true) == ST_OK, std::string(what) + ": encode has no rule on N·F");
+  }
+
+  // builds whose CAP bits are clear
+  desc.frames = 1;
+  Build nolist = packed_build();
+  nolist.list_en = false;
+  Build decode_only = packed_build();
+  decode_only.pack_encode_en = false;
+  check(!pack_decode_accepted(shipped) && !pack_encode_accepted(shipped) && pack_decode_accepted(packed) &&
+            pack_encode_accepted(packed) && !pack_decode_accepted(nolist) && pack_encode_accepted(nolist),
+        "CAP bits 19 and 20 of the build descriptions");
+  check(validate(desc, true, shipped, true) == ST_UNSUPPORTED, "packed decode with CAP bit 19 clear");
+  check(validate(desc, true, nolist, true) == ST_UNSUPPORTED, "packed decode without list decoding");
+  check(validate(desc, false, shipped, true) == ST_UNSUPPORTED, "packed encode with CAP bit 20 clear");
+  check(validate(desc, false, decode_only, true) == ST_UNSUPPORTED && validate(desc, true, decode_only, true) == ST_OK,
+        "packed encode unsupported beside packed decode");
+  desc.n_log2 = 15;
+  desc.e = 32768;
+  desc.k = 16384;
+  desc.frames = 31;
+  check(validate(desc, false, packed, true) == ST_OK && validate(desc, false, shipped, true) == ST_UNSUPPORTED,
+        "packed encode of 32 frames at N = 32768");
+  desc.n_log2 = 10;
+  desc.e = 1024;
+  desc.k = 512;
+
+  // INVALID wins
+  Descriptor both = desc;
+  both.frames = 1;
+  both.list_size = 2;
+  check(validate(both, true, shipped, true) == ST_INVALID && validate(both, true, nolist, true) == ST_INVALID,
+        "packed list decode is INVALID over UNSUPPORTED");
+  both = desc;
+  both.frames = 40;
+  check(validate(both, false, shipped, true) == ST_INVALID, "FRAMES above 31 on encode is INVALID over UNSUPPORTED");
+  both = desc;
+  both.frames = 1;
+  both.k = 0;
+  check(validate(both, true, shipped, true) == ST_INVALID && validate(both, false, shipped, true) == ST_INVALID,
+        "K of 0 on a packed job is INVALID over UNSUPPORTED");
+  both = desc;
+  both.frames = 2;
+  both.n_log2 = 13;
+  both.e = 8192;
+  both.flags = FLAG_COMBINE;
+  Build nocombine = shipped;
+  nocombine.combine_en = false;
+  check(validate(both, true, nocombine, true) == ST_INVALID, "packed combining decode above N 4096 without combining");
+  both = desc;
+  both.frames = 1;
+  both.flags = FLAG_COMBINE;
+  check(validate(both, true, nocombine, true) == ST_INVALID, "packed combining decode without combining is INVALID");
+  both.frames = 0;
+  check(validate(both, true, nocombine, true) == ST_UNSUPPORTED, "combining decode of one frame without combining");
+
+  // a failing descriptor does no memory access, and its record has no CRC_PASS
+  const std::vector<uint8_t> frozen = frozen_bhattacharyya(10, 512, 2.0);
+  std::vector<uint8_t> input(1024 * 2, 0x11);
+  Descriptor failing = desc;
+  failing.frames = 1;
+  const DecodeJob unsupported = decode_job(failing, 4, pack_bits(frozen), input, {}, shipped, true);
+  check(unsupported.record.status == ST_UNSUPPORTED && !unsupported.reads_mask && !unsupported.reads_input &&
+            unsupported.output.empty() && unsupported.record.crc_pass == 0 && unsupported.record.attempts == 0,
+        "packed decode UNSUPPORTED reads nothing");
+  failing.list_size = 4;
+  const DecodeJob invalid = decode_job(failing, 4, pack_bits(frozen), input, {}, packed, true);
+  check(invalid.record.status == ST_INVALID && !invalid.reads_mask && invalid.record.crc_pass == 0,
+        "packed list decode INVALID reads nothing");
+  failing.list_size = 1;
+  failing.k = 511;
+  const DecodeJob mismatch = decode_job(failing, 4, pack_bits(frozen), input, {}, packed, true);
+  check(mismatch.record.status == ST_INVALID && mismatch.reads_mask && !mismatch.reads_input &&
+            mismatch.record.crc_pass == 0,
+        "packed decode whose K differs from the mask");
+  const EncodeJob encode_unsupported = encode_job(failing, 4, pack_bits(frozen), input, shipped, true);
+  check(encode_unsupported.record.status == ST_UNSUPPORTED && !encode_unsupported.reads_mask,
+        "packed encode UNSUPPORTED reads nothing");
+}
+
+// CRC_PASS: the record field, and zero for a job of one frame and for any status but OK
+void test_packed_records() {
+  Completion record;
+  record.crc_pass = 0x80000005u;
+  std::vector<uint8_t> bytes = pack_completion(record);
+  check(bytes[0x14] == 0x05 && bytes[0x17] == 0x80 && unpack_completion(bytes).crc_pass == 0x80000005u &&
+            unpack_completion(bytes).reserved_zero,
+        "CRC_PASS at record offset 0x14");
+  const CplRecord image = record_from_image(bytes.data());
+  check(image.c.crc_pass == 0x80000005u && image.reserved_zero, "record image CRC_PASS");
+  bytes[0x18] = 1;
+  check(!unpack_completion(bytes).reserved_zero && !record_from_image(bytes.data()).reserved_zero,
+        "record reserved byte 0x18");
+  bytes[0x18] = 0;
+  bytes[0x1F] = 0x40;
+  check(!unpack_completion(bytes).reserved_zero && !record_from_image(bytes.data()).reserved_zero,
+        "record reserved byte 0x1F");
+
+  Descriptor desc;
+  desc.frames = 0x1F;
+  const std::vector<uint8_t> image_bytes = pack_descriptor(desc);
+  const auto ring_image = desc_image(desc);
+  check(image_bytes[0x0D] == 0x1F && unpack_descriptor(image_bytes).frames == 0x1F && ring_image[0x0D] == 0,
+        "FRAMES at descriptor byte 0x0D");
+  desc.n_log2 = 10;
+  desc.k = 512;
+  desc.e = 1001;
+  desc.crc_len = 11;
+  check(decode_in_bytes(desc, 3) == 3003 && decode_out_bytes(desc, 3) == 3 * 63 && encode_in_bytes(desc, 3) == 3 * 63 &&
+            encode_out_bytes(desc, 3) == 3 * 126 && decode_in_bytes(desc) == 1001,
+        "buffer lengths of three frames");
+  desc.flags = FLAG_OUT_CODEWORD;
+  check(decode_out_bytes(desc, 32) == 32 * 128, "codeword buffer of 32 frames");
+
+  // frames of a job of one frame, whose CRC passes, with and without PACK_EN
+  desc = crc11_descriptor();
+  const auto [frozen, records, payload, codeword, frame_bytes] = job_frame(4242);
+  bool zero = true;
+  for (bool pack_en : {false, true}) {
+    for (uint16_t flags : {uint16_t(0), uint16_t(FLAG_OUT_CODEWORD), chase_flags(2, 4)}) {
+      for (int list_size : {1, 4, 32}) {
+        Descriptor d = desc;
+        d.flags = flags;
+        d.list_size = uint8_t(list_size);
+        const DecodeJob job = decode_job(d, 0, pack_bits(frozen), frame_bytes, {}, packed_build(), pack_en);
+        zero = zero && job.record.status == ST_OK && job.record.flags == CPL_CRC_OK && job.record.crc_pass == 0;
+      }
+    }
+  }
+  check(zero, "CRC_PASS is zero for jobs of one frame whose CRC passes");
+
+  // a packed job that ends early keeps nothing of CRC_PASS
+  std::vector<uint8_t> four;
+  for (int f = 0; f < 4; ++f) four.insert(four.end(), frame_bytes.begin(), frame_bytes.end());
+  desc.frames = 3;
+  const DecodeJob job = decode_job(desc, 0, pack_bits(frozen), four, {}, packed_build(), true);
+  check(job.record.status == ST_OK && job.record.crc_pass == 0xF && job.record.flags == CPL_CRC_OK,
+        "CRC_PASS of four passing frames");
+  bool cleared = true;
+  for (uint8_t status : {ST_DMA_ERROR, ST_SG_ERROR, ST_ABORTED})
+    for (bool decoded : {false, true})
+      cleared = cleared && failed_record(job.record, status, WriteBack::not_started, decoded).crc_pass == 0;
+  check(cleared, "CRC_PASS is zero for every status but OK");
+
+  // without a CRC no frame passes, and CRC_OK stays clear
+  desc.crc_len = 0;
+  desc.crc_poly = 0;
+  desc.k = 512;
+  const DecodeJob no_crc = decode_job(desc, 0, pack_bits(frozen), four, {}, packed_build(), true);
+  check(no_crc.record.status == ST_OK && no_crc.record.crc_pass == 0 && no_crc.record.flags == 0,
+        "packed job without a CRC");
+}
+
 // a model exception fails the group and lets the suite go on
 void guarded(void (*group)(), const char* name) {
   try {
@@ -1888,6 +2415,11 @@ int main(int argc, char** argv) {
   guarded(test_list32_validation, "validation at L = 16 and 32");
   guarded(test_list32_jobs, "jobs at L = 16 and 32");
   guarded(test_list32_crc_selection, "CRC selection at L = 32");
+  guarded(test_packed_frames, "packed decode frames");
+  guarded(test_packed_encode, "packed encode frames");
+  guarded(test_packed_bound, "packed bound");
+  guarded(test_packed_validation, "packed validation");
+  guarded(test_packed_records, "packed records");
   test_gf2_cases(argc > 1 ? argv[1] : nullptr);
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

@@ -308,6 +308,53 @@ uint64_t bound_l1(const std::vector<uint8_t>& records, int n, int lanes) {
   return cycles;
 }
 
+// packed decoding at L = 1
+
+namespace {
+
+uint64_t ceil_div(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
+
+// steps and node words carry the F frames, while each node's fixed latency is charged once a step
+uint64_t charge_packed(const std::vector<uint8_t>& records, size_t& next, uint64_t length, uint64_t lanes,
+                       uint64_t frames) {
+  if (next >= records.size()) throw std::runtime_error("record stream ends early");
+  const uint8_t kind = records[next++];
+  const uint64_t words = ceil_div(frames * length, 2 * lanes);
+  switch (kind) {
+    case REC_INTERNAL: {
+      if (length < 4) throw std::runtime_error("internal record on a node shorter than 4");
+      const uint64_t step = ceil_div(frames * (length / 2), lanes);
+      uint64_t cycles = 2 * step;
+      cycles += charge_packed(records, next, length / 2, lanes, frames);
+      cycles += charge_packed(records, next, length / 2, lanes, frames);
+      return cycles;
+    }
+    case REC_RATE0:
+      return 1;
+    case REC_RATE1:
+      return length <= 128 ? words : std::max<uint64_t>(words, 3);
+    case REC_REP:
+    case REC_SPC:
+      return words + 4;
+    case REC_REPSPC:
+      return 2;
+    case REC_LEAF_IF:
+      return 1;
+    default:
+      throw std::runtime_error("unknown record code");
+  }
+}
+
+}  // namespace
+
+uint64_t bound_packed(const std::vector<uint8_t>& records, int n, int lanes, int frames) {
+  if (frames < 1 || frames > FRAMES_MAX) throw std::invalid_argument("frame count");
+  size_t next = 0;
+  const uint64_t cycles = charge_packed(records, next, uint64_t(1) << n, uint64_t(lanes), uint64_t(frames));
+  if (next != records.size()) throw std::runtime_error("record stream longer than the tree");
+  return cycles;
+}
+
 // list steps
 
 uint32_t metric_add(uint32_t metric, uint64_t penalty) {
@@ -1072,6 +1119,7 @@ std::vector<uint8_t> pack_descriptor(const Descriptor& desc) {
   put(bytes, 0x08, desc.k, 2);
   put(bytes, 0x0A, desc.e, 2);
   put(bytes, 0x0C, desc.crc_len, 1);
+  put(bytes, 0x0D, desc.frames, 1);
   put(bytes, 0x0E, desc.profile_id, 2);
   put(bytes, 0x10, desc.crc_poly, 4);
   put(bytes, 0x14, desc.crc_init, 4);
@@ -1091,6 +1139,7 @@ Descriptor unpack_descriptor(const std::vector<uint8_t>& bytes) {
   desc.k = uint16_t(get(bytes, 0x08, 2));
   desc.e = uint16_t(get(bytes, 0x0A, 2));
   desc.crc_len = uint8_t(get(bytes, 0x0C, 1));
+  desc.frames = uint8_t(get(bytes, 0x0D, 1));
   desc.profile_id = uint16_t(get(bytes, 0x0E, 2));
   desc.crc_poly = uint32_t(get(bytes, 0x10, 4));
   desc.crc_init = uint32_t(get(bytes, 0x14, 4));
@@ -1113,6 +1162,7 @@ std::vector<uint8_t> pack_completion(const Completion& record) {
   put(bytes, 0x0A, record.ring_index, 2);
   put(bytes, 0x0C, record.cycles, 4);
   put(bytes, 0x10, record.select_cycles, 4);
+  put(bytes, 0x14, record.crc_pass, 4);
   return bytes;
 }
 
@@ -1128,20 +1178,28 @@ Completion unpack_completion(const std::vector<uint8_t>& bytes) {
   record.ring_index = uint16_t(get(bytes, 0x0A, 2));
   record.cycles = uint32_t(get(bytes, 0x0C, 4));
   record.select_cycles = uint32_t(get(bytes, 0x10, 4));
+  record.crc_pass = uint32_t(get(bytes, 0x14, 4));
   record.reserved_zero = true;
-  for (size_t i = 0x14; i < 0x20; ++i) record.reserved_zero = record.reserved_zero && bytes[i] == 0;
+  for (size_t i = 0x18; i < 0x20; ++i) record.reserved_zero = record.reserved_zero && bytes[i] == 0;
   return record;
 }
 
 // job layer
 
-uint8_t validate(const Descriptor& desc, bool decode, const Build& build) {
+bool pack_decode_accepted(const Build& build) { return build.pack_decode_en && build.list_en; }
+
+bool pack_encode_accepted(const Build& build) { return build.pack_encode_en; }
+
+int frame_count(const Descriptor& desc, bool pack_en) { return pack_en ? desc.frames + 1 : 1; }
+
+uint8_t validate(const Descriptor& desc, bool decode, const Build& build, bool pack_en) {
   bool invalid = false;
   bool unsupported = false;
   const bool length_ok = desc.n_log2 >= 5 && desc.n_log2 <= build.n_max_log2;
   const uint32_t length = length_ok ? (1u << desc.n_log2) : 0;
   const bool adaptive = decode && (desc.flags & FLAG_ADAPTIVE);
   const int list_size = desc.list_size;
+  const int frames = frame_count(desc, pack_en);
 
   if (!length_ok) invalid = true;
   if (desc.k == 0 || (length_ok && desc.k > length)) invalid = true;
@@ -1162,6 +1220,18 @@ uint8_t validate(const Descriptor& desc, bool decode, const Build& build) {
   } else {
     if (desc.flags & ~FLAGS_ENC_VALID) invalid = true;
   }
+
+  // packed jobs; the padded frame count P sizes the path slots that the frames take
+  if (frames > FRAMES_MAX) invalid = true;
+  if (decode && frames > 1) {
+    if (list_size != 1 || adaptive || (desc.flags & FLAG_COMBINE) || chase_t(desc) > 0) invalid = true;
+    uint64_t padded = 1;
+    while (padded < uint64_t(frames)) padded <<= 1;
+    if (length_ok && (length > PACK_N_MAX || padded * length > (uint64_t(1) << build.n_max_log2))) invalid = true;
+    if (!pack_decode_accepted(build)) unsupported = true;
+  }
+  if (!decode && frames > 1 && !pack_encode_accepted(build)) unsupported = true;
+
   if (invalid) return ST_INVALID;
   if (unsupported) return ST_UNSUPPORTED;
   return ST_OK;
@@ -1169,25 +1239,67 @@ uint8_t validate(const Descriptor& desc, bool decode, const Build& build) {
 
 size_t mask_bytes(const Descriptor& desc) { return (size_t(1) << desc.n_log2) / 8; }
 
-size_t decode_in_bytes(const Descriptor& desc) { return desc.e; }
+size_t decode_in_bytes(const Descriptor& desc, int frames) { return size_t(frames) * desc.e; }
 
-size_t decode_out_bytes(const Descriptor& desc) {
-  if (desc.flags & FLAG_OUT_CODEWORD) return (size_t(1) << desc.n_log2) / 8;
-  return (size_t(desc.k - desc.crc_len) + 7) / 8;
+size_t decode_out_bytes(const Descriptor& desc, int frames) {
+  if (desc.flags & FLAG_OUT_CODEWORD) return size_t(frames) * ((size_t(1) << desc.n_log2) / 8);
+  return size_t(frames) * ((size_t(desc.k - desc.crc_len) + 7) / 8);
 }
 
-size_t encode_in_bytes(const Descriptor& desc) { return (size_t(desc.k - desc.crc_len) + 7) / 8; }
+size_t encode_in_bytes(const Descriptor& desc, int frames) {
+  return size_t(frames) * ((size_t(desc.k - desc.crc_len) + 7) / 8);
+}
 
-size_t encode_out_bytes(const Descriptor& desc) { return (size_t(desc.e) + 7) / 8; }
+size_t encode_out_bytes(const Descriptor& desc, int frames) { return size_t(frames) * ((size_t(desc.e) + 7) / 8); }
+
+namespace {
+
+// F independent decodes at L = 1: frame f's LLRs from byte f·E, its result at byte f·R
+DecodeJob& packed_decode(DecodeJob& job, const Descriptor& desc, const std::vector<uint8_t>& frozen,
+                         const std::vector<uint8_t>& input, int frames, const Build& build) {
+  const int n = desc.n_log2;
+  const std::vector<int> positions = info_positions(frozen);
+  const int payload_len = desc.k - desc.crc_len;
+  bool every_frame_passes = desc.crc_len > 0;
+  for (int f = 0; f < frames; ++f) {
+    const std::vector<int8_t> llrs(input.begin() + size_t(f) * desc.e, input.begin() + size_t(f + 1) * desc.e);
+    const std::vector<uint8_t> codeword =
+        decode_l1(front_end(llrs, n, desc.e, desc.flags & FLAG_PUNCTURE), job.records, n);
+    std::vector<uint8_t> payload;
+    for (int j = 0; j < payload_len; ++j) payload.push_back(codeword[positions[j]]);
+    bool pass = desc.crc_len > 0;
+    if (pass) {
+      const uint32_t reg = crc(payload, desc.crc_len, desc.crc_poly, desc.crc_init);
+      for (int j = 0; j < desc.crc_len; ++j)
+        pass = pass && codeword[positions[payload_len + j]] == ((reg >> (desc.crc_len - 1 - j)) & 1);
+    }
+    if (pass) job.record.crc_pass |= 1u << f;
+    every_frame_passes = every_frame_passes && pass;
+    const std::vector<uint8_t> result = pack_bits((desc.flags & FLAG_OUT_CODEWORD) ? codeword : payload);
+    job.output.insert(job.output.end(), result.begin(), result.end());
+    job.codeword.insert(job.codeword.end(), codeword.begin(), codeword.end());
+  }
+  job.record.list_used = 1;
+  job.record.attempts = 1;
+  job.record.flags = every_frame_passes ? CPL_CRC_OK : 0;
+  job.bound = bound_packed(job.records, n, build.lanes, frames);
+  job.attempt_bounds.assign(1, job.bound);
+  job.writes_output = true;
+  return job;
+}
+
+}  // namespace
 
 DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
-                     const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build) {
+                     const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build,
+                     bool pack_en) {
   DecodeJob job;
   job.record.tag = desc.tag;
   job.record.type = 0;
   job.record.ring_index = ring_index;
-  job.record.status = validate(desc, true, build);
+  job.record.status = validate(desc, true, build, pack_en);
   if (job.record.status != ST_OK) return job;
+  const int frames = frame_count(desc, pack_en);
 
   const int n = desc.n_log2;
   const size_t length = size_t(1) << n;
@@ -1201,7 +1313,8 @@ DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
   job.records = compile_profile(frozen);
 
   job.reads_input = true;
-  if (input.size() < desc.e) throw std::invalid_argument("decode input shorter than E");
+  if (input.size() < decode_in_bytes(desc, frames)) throw std::invalid_argument("decode input shorter than F·E");
+  if (frames > 1) return packed_decode(job, desc, frozen, input, frames, build);
   std::vector<int8_t> llrs(input.begin(), input.begin() + desc.e);
   std::vector<int8_t> channel = front_end(llrs, n, desc.e, desc.flags & FLAG_PUNCTURE);
   if (desc.flags & FLAG_COMBINE) {
@@ -1294,13 +1407,14 @@ DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
 }
 
 EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
-                     const std::vector<uint8_t>& payload, const Build& build) {
+                     const std::vector<uint8_t>& payload, const Build& build, bool pack_en) {
   EncodeJob job;
   job.record.tag = desc.tag;
   job.record.type = 1;
   job.record.ring_index = ring_index;
-  job.record.status = validate(desc, false, build);
+  job.record.status = validate(desc, false, build, pack_en);
   if (job.record.status != ST_OK) return job;
+  const int frames = frame_count(desc, pack_en);
 
   const size_t length = size_t(1) << desc.n_log2;
   job.reads_mask = true;
@@ -1312,9 +1426,20 @@ EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
 
   job.reads_payload = true;
   job.output_defined = true;
-  const std::vector<uint8_t> bits = unpack_bits(payload, desc.k - desc.crc_len);
-  job.codeword = encode_codeword(attach_crc(bits, desc.crc_len, desc.crc_poly, desc.crc_init), frozen);
-  job.output = pack_bits(rate_match(job.codeword, desc.e, desc.flags & FLAG_PUNCTURE));
+  if (payload.size() < encode_in_bytes(desc, frames)) throw std::invalid_argument("encode payload shorter than F frames");
+
+  // frame f's payload from byte f·ceil((K − C)/8), its output from byte f·ceil(E/8)
+  const size_t payload_bytes = encode_in_bytes(desc);
+  for (int f = 0; f < frames; ++f) {
+    const std::vector<uint8_t> frame_payload(payload.begin() + f * payload_bytes,
+                                             payload.begin() + (f + 1) * payload_bytes);
+    const std::vector<uint8_t> bits = unpack_bits(frame_payload, desc.k - desc.crc_len);
+    const std::vector<uint8_t> codeword =
+        encode_codeword(attach_crc(bits, desc.crc_len, desc.crc_poly, desc.crc_init), frozen);
+    const std::vector<uint8_t> coded = pack_bits(rate_match(codeword, desc.e, desc.flags & FLAG_PUNCTURE));
+    job.codeword.insert(job.codeword.end(), codeword.begin(), codeword.end());
+    job.output.insert(job.output.end(), coded.begin(), coded.end());
+  }
   return job;
 }
 
@@ -1325,6 +1450,7 @@ Completion failed_record(const Completion& ok, uint8_t status, WriteBack write_b
                  : write_back == WriteBack::failed  ? CPL_COMB_UNDEFINED
                                                     : 0;
   record.chase &= CPL_CHASE_RAN;
+  record.crc_pass = 0;
   if (!decoded) {
     record.list_used = 0;
     record.attempts = 0;

@@ -60,6 +60,10 @@ constexpr uint8_t CPL_CHASE_RAN = 1u << 7;
 constexpr uint8_t CPL_CHASE_PASSED = 1u << 6;
 constexpr uint8_t CPL_CHASE_PATTERN_MASK = 0x3F;
 
+// packed jobs: descriptor byte 0x0D holds F - 1 while CTRL.PACK_EN is set
+constexpr int FRAMES_MAX = 32;
+constexpr int PACK_N_MAX = 4096;
+
 // code conventions
 std::vector<uint8_t> polar_transform(const std::vector<uint8_t>& u);
 std::vector<int> info_positions(const std::vector<uint8_t>& frozen);
@@ -85,6 +89,9 @@ std::vector<int8_t> chase_apply(const std::vector<int8_t>& channel, const std::v
 // decoding at L = 1 on the compiled schedule
 std::vector<uint8_t> decode_l1(const std::vector<int8_t>& channel, const std::vector<uint8_t>& records, int n);
 uint64_t bound_l1(const std::vector<uint8_t>& records, int n, int lanes);
+
+// F frames of one schedule at L = 1; at F = 1 it equals bound_l1
+uint64_t bound_packed(const std::vector<uint8_t>& records, int n, int lanes, int frames);
 
 // list steps shared by the list decoder and the list manager testbench
 constexpr uint32_t METRIC_MAX = 65535;
@@ -168,6 +175,7 @@ struct Descriptor {
   uint64_t in_addr = 0;
   uint64_t out_addr = 0;
   uint64_t comb_addr = 0;
+  uint8_t frames = 0;
 };
 
 // T of 0 to 7 and P of 1 to 64 as the flags encode them
@@ -189,28 +197,39 @@ struct Completion {
   uint16_t ring_index = 0;
   uint32_t cycles = 0;
   uint32_t select_cycles = 0;
+  uint32_t crc_pass = 0;
   bool reserved_zero = true;
 };
 
 std::vector<uint8_t> pack_completion(const Completion& record);
 Completion unpack_completion(const std::vector<uint8_t>& bytes);
 
+// the packed data paths are built in no configuration of this release
 struct Build {
   int lanes = 64;
   int n_max_log2 = 15;
   bool list_en = true;
   bool combine_en = true;
+  bool pack_decode_en = false;
+  bool pack_encode_en = false;
 };
 
-uint8_t validate(const Descriptor& desc, bool decode, const Build& build);
+// CAP bits 19 and 20; packed decode needs list decoding's path slots
+bool pack_decode_accepted(const Build& build);
+bool pack_encode_accepted(const Build& build);
+
+// F of a job: FRAMES + 1 while PACK_EN is set, otherwise 1 whatever byte 0x0D holds
+int frame_count(const Descriptor& desc, bool pack_en);
+
+uint8_t validate(const Descriptor& desc, bool decode, const Build& build, bool pack_en = false);
 int mask_weight(const std::vector<uint8_t>& frozen);
 
-// buffer lengths in bytes
+// buffer lengths in bytes, each frame of a packed job starting on a byte
 size_t mask_bytes(const Descriptor& desc);
-size_t decode_in_bytes(const Descriptor& desc);
-size_t decode_out_bytes(const Descriptor& desc);
-size_t encode_in_bytes(const Descriptor& desc);
-size_t encode_out_bytes(const Descriptor& desc);
+size_t decode_in_bytes(const Descriptor& desc, int frames = 1);
+size_t decode_out_bytes(const Descriptor& desc, int frames = 1);
+size_t encode_in_bytes(const Descriptor& desc, int frames = 1);
+size_t encode_out_bytes(const Descriptor& desc, int frames = 1);
 
 struct DecodeJob {
   Completion record;
@@ -221,6 +240,7 @@ struct DecodeJob {
   bool writes_comb = false;
   std::vector<uint8_t> output;
   std::vector<int8_t> comb_after;
+  // the codeword estimates of every frame, one after the other
   std::vector<uint8_t> codeword;
   std::vector<uint8_t> records;
   uint64_t bound = 0;
@@ -238,9 +258,10 @@ struct EncodeJob {
 };
 
 DecodeJob decode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
-                     const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build);
+                     const std::vector<uint8_t>& input, const std::vector<uint8_t>& comb, const Build& build,
+                     bool pack_en = false);
 EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vector<uint8_t>& mask,
-                     const std::vector<uint8_t>& payload, const Build& build);
+                     const std::vector<uint8_t>& payload, const Build& build, bool pack_en = false);
 
 // how far a combining job's write-back of its sums had come when the job ended
 enum class WriteBack : uint8_t { not_started, failed, completed };

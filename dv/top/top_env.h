@@ -48,7 +48,8 @@ inline Build build_accepted() { return build(); }
 inline uint32_t cap_expected() {
   Build b = build_accepted();
   return uint32_t(b.lanes) | uint32_t(b.n_max_log2) << 8 | uint32_t(b.list_en ? 5 : 0) << 12 |
-         uint32_t(b.list_en) << 16 | uint32_t(b.combine_en) << 17 | 1u << 18;
+         uint32_t(b.list_en) << 16 | uint32_t(b.combine_en) << 17 | 1u << 18 | uint32_t(pack_decode_accepted(b)) << 19 |
+         uint32_t(pack_encode_accepted(b)) << 20;
 }
 
 struct Ring {
@@ -323,6 +324,7 @@ class Env {
                status_name(x.status).c_str()))
       return;
     check(c.flags == x.flags, "%s: FLAGS %02x, expected %02x", what, c.flags, x.flags);
+    check(c.crc_pass == x.crc_pass, "%s: CRC_PASS %08x, expected %08x", what, c.crc_pass, x.crc_pass);
     if (c.type == 0 && e.any_attempts) {
       check(c.list_used == c.attempts && c.attempts <= 1, "%s: LIST_USED %u ATTEMPTS %u", what, c.list_used,
             c.attempts);
