@@ -5,7 +5,7 @@ VERILATOR    ?= verilator
 
 # the reduced builds run the tests whose outcome depends on the build
 TOP_REDUCED_TESTS := layout reset_values validation validation_model_agrees ring_basic decode_small encode_small \
-  scatter_lists abort_in_load stop_idle_reset_block abort_failing_job_every_cycle
+  scatter_lists abort_in_load stop_idle_reset_block abort_failing_job_every_cycle pack_en_regs
 
 # the reduced binaries also carry the data tests that the data suite runs on those builds
 TOP_TB_CPP  := $(wildcard dv/top/*.cpp) dv/model/pcp_model.cpp

@@ -1,0 +1,82 @@
+#include "top_env.h"
+
+using namespace pcp;
+
+namespace {
+
+constexpr uint32_t kPackEn = 1u << 5;
+#ifdef PCP_CTRL_PACK_EN
+static_assert(PCP_CTRL_PACK_EN == kPackEn, "PACK_EN is CTRL bit 5");
+#endif
+constexpr uint32_t kCtrlBits = 0x37;
+constexpr uint32_t kCapPackDecode = 1u << 19;
+constexpr uint32_t kCapPackEncode = 1u << 20;
+
+}  // namespace
+
+// PACK_EN resets to zero, reads back and takes its byte strobe; CAP shows no packed job kind
+PCP_TEST(pack_en_regs) {
+  Env env;
+  env.power_on();
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after reset");
+
+  // CAP bits 19 and 20 clear in every build of this release, and every other field as before
+  const uint32_t cap = env.rd(PCP_CAP);
+  PCP_CHECK_EQ(cap & (kCapPackDecode | kCapPackEncode), 0, "CAP packed decode and encode bits");
+  PCP_CHECK_EQ(cap, cap_expected(), "CAP");
+  check(!pack_decode_accepted(build()) && !pack_encode_accepted(build()), "the build description accepts packed jobs");
+  env.wr(PCP_CAP, 0xFFFFFFFF);
+  PCP_CHECK_EQ(env.rd(PCP_CAP), cap, "CAP after a write");
+  PCP_CHECK_EQ(env.rd(PCP_VERSION), 0x00010002, "VERSION");
+
+  // PACK_EN alone, beside the other bits, and under each strobe
+  uint32_t shadow = 0;
+  for (uint32_t value : {kPackEn, kPackEn | PCP_CTRL_STOP, 0xFFFFFFFFu, 0u, kPackEn | 0xFFFFFF00u, 0xFFFFFFDFu, kPackEn}) {
+    env.wr(PCP_CTRL, value);
+    shadow = value & kCtrlBits;
+    PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow, "CTRL read back");
+  }
+  for (unsigned strb = 0; strb < 16; ++strb) {
+    const uint32_t value = (strb & 1) ? (shadow ^ kPackEn) : uint32_t(env.rng()) | kPackEn;
+    env.wr(PCP_CTRL, value, strb);
+    if (strb & 1) shadow = (shadow & ~0xFFu) | (value & 0xFF & kCtrlBits);
+    PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow, "CTRL after a strobed write");
+  }
+
+  // reset clears PACK_EN
+  env.wr(PCP_CTRL, kPackEn);
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), kPackEn, "CTRL with PACK_EN before reset");
+  env.power_on();
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after a second reset");
+  PCP_CHECK_EQ(env.rd(PCP_CAP), cap, "CAP after a second reset");
+}
+
+// with PACK_EN set the rings fetch and run as before, and a decode of FRAMES 1 completes with
+// this build's status
+PCP_TEST(pack_en_jobs) {
+  Env env;
+  env.power_on();
+  env.start(3, 3, 4, 0x7 | kPackEn);
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), 0x7 | kPackEn, "CTRL with the rings and PACK_EN");
+  const Code code = make_code(6, 32, 64, 0, 7);
+  env.put_job(true, code, 0x51);
+  env.put_job(false, code, 0x52);
+  Descriptor two = code.desc;
+  two.tag = 0x53;
+  two.frames = 1;
+  Expect e;
+  e.record.status = validate(two, true, build(), true);
+  PCP_CHECK_EQ(e.record.status, ST_UNSUPPORTED, "model status of a decode of two frames");
+  const uint16_t index = env.put(true, two, e);
+  env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + 0x0D, 1);
+  Expect encode_expect;
+  encode_expect.record.status = validate(two, false, build(), true);
+  PCP_CHECK_EQ(encode_expect.record.status, ST_UNSUPPORTED, "model status of an encode of two frames");
+  two.tag = 0x54;
+  const uint16_t encode_index = env.put(false, two, encode_expect);
+  env.mem.wr8(env.entry_addr(env.enc, encode_index, kDescBytes) + 0x0D, 1);
+  env.doorbell(true);
+  env.doorbell(false);
+  env.collect(4);
+  for (const CplRecord& r : env.records) check(r.c.crc_pass == 0, "record tag %x: CRC_PASS %08x", r.c.tag, r.c.crc_pass);
+}
