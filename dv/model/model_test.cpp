@@ -2078,21 +2078,42 @@ void test_packed_bound() {
   check(bound_packed(half_records, 6, 16, 3) == 16, "packed bound N=64 F=3 at 16 lanes");
   check(bound_packed(half_records, 6, 64, 32) == 41, "packed bound N=64 F=32 at 64 lanes");
 
+  // the example of the decoder specification: 64 lanes, F = 3, so 2 + 1 + 2 + 1 = 6 against 4 at F = 1
+  check(bound_packed(half_records, 6, 64, 3) == 6 && bound_packed(half_records, 6, 64, 1) == 4,
+        "packed bound of the specification's example");
+
   // N = 32 of REP 8, SPC 8, REP-SPC and rate-1 8, records 0 0 3 4 0 5 2, at 16 lanes:
   //   F = 1: root f and g ceil(16/16) = 1 each, left f and g ceil(8/16) = 1 each, REP W(8) = 1 + 4 = 5,
-  //          SPC 5, right f and g 1 each, REP-SPC 2, rate-1 W = 1, so 2 + 2 + 5 + 5 + 2 + 2 + 1 = 19
+  //          SPC 5, right f and g 1 each, REP-SPC W(8) + 1 = 2, rate-1 W = 1, so 2 + 2 + 5 + 5 + 2 + 2 + 1 = 19
   //   F = 2: root f and g ceil(32/16) = 2 each, left f and g ceil(16/16) = 1 each, REP W = ceil(16/32) = 1
-  //          so 5, SPC 5, right 1 and 1, REP-SPC 2, rate-1 1, so 4 + 2 + 5 + 5 + 2 + 2 + 1 = 21
+  //          so 5, SPC 5, right 1 and 1, REP-SPC 1 + 1, rate-1 1, so 4 + 2 + 5 + 5 + 2 + 2 + 1 = 21
   //   F = 3: root ceil(48/16) = 3 each, left ceil(24/16) = 2 each, REP W = ceil(24/32) = 1 so 5, SPC 5,
-  //          right 2 and 2, REP-SPC 2, rate-1 1, so 6 + 4 + 5 + 5 + 4 + 2 + 1 = 27
+  //          right 2 and 2, REP-SPC 1 + 1, rate-1 1, so 6 + 4 + 5 + 5 + 4 + 2 + 1 = 27
+  //   F = 32: root ceil(512/16) = 32 each, left ceil(256/16) = 16 each, REP W = ceil(256/32) = 8 so 12,
+  //          SPC 12, right 16 and 16, REP-SPC 8 + 1 = 9, rate-1 8, so 64 + 32 + 12 + 12 + 32 + 9 + 8 = 169
   // and at 64 lanes with F = 32: root ceil(512/64) = 8 each, left ceil(256/64) = 4 each, REP
-  //   W = ceil(256/128) = 2 so 6, SPC 6, right 4 and 4, REP-SPC 2, rate-1 W = 2, so 16 + 8 + 6 + 6 + 8 + 2 + 2 = 48
+  //   W = ceil(256/128) = 2 so 6, SPC 6, right 4 and 4, REP-SPC 2 + 1 = 3, rate-1 W = 2, so
+  //   16 + 8 + 6 + 6 + 8 + 3 + 2 = 49
   const std::vector<uint8_t> mixed = compile_profile(mask_from("FFFFFFFI FIIIIIII FFFIFIII IIIIIIII"));
   check(mixed == std::vector<uint8_t>({0, 0, 3, 4, 0, 5, 2}), "packed bound second example records");
   check(bound_packed(mixed, 5, 16, 1) == 19 && bound_l1(mixed, 5, 16) == 19, "packed bound N=32 F=1");
   check(bound_packed(mixed, 5, 16, 2) == 21, "packed bound N=32 F=2 at 16 lanes");
   check(bound_packed(mixed, 5, 16, 3) == 27, "packed bound N=32 F=3 at 16 lanes");
-  check(bound_packed(mixed, 5, 64, 32) == 48, "packed bound N=32 F=32 at 64 lanes");
+  check(bound_packed(mixed, 5, 16, 32) == 169, "packed bound N=32 F=32 at 16 lanes");
+  check(bound_packed(mixed, 5, 64, 32) == 49, "packed bound N=32 F=32 at 64 lanes");
+
+  // N = 32 of 16 leaf IF nodes under 15 internal nodes, at 16 lanes:
+  //   F = 1: steps into 16, 8, 4 and 2 of 1 cycle each, 2 + 4 + 8 + 16, and 16 leaves of W(2) = 1, so 46
+  //   F = 3: steps ceil(48/16) = 3, ceil(24/16) = 2, 1 and 1, so 6 + 8 + 8 + 16, leaves ceil(6/32) = 1, so 54
+  //   F = 32: steps 32, 16, 8 and 4, so 64 + 64 + 64 + 64, leaves ceil(64/32) = 2, so 288
+  std::vector<uint8_t> alternating(32);
+  for (int i = 0; i < 32; ++i) alternating[i] = i & 1;
+  const std::vector<uint8_t> leaves = compile_profile(alternating);
+  check(std::count(leaves.begin(), leaves.end(), REC_LEAF_IF) == 16 && leaves.size() == 31,
+        "packed bound leaf IF example records");
+  check(bound_packed(leaves, 5, 16, 1) == 46 && bound_l1(leaves, 5, 16) == 46, "packed bound leaf IF F=1");
+  check(bound_packed(leaves, 5, 16, 3) == 54, "packed bound leaf IF F=3 at 16 lanes");
+  check(bound_packed(leaves, 5, 16, 32) == 288, "packed bound leaf IF F=32 at 16 lanes");
 
   // a rate-1 root of 256 keeps its floor of 3 until the words pass it
   check(bound_packed({2}, 8, 64, 1) == 3 && bound_packed({2}, 8, 64, 2) == 4 && bound_packed({2}, 8, 64, 3) == 6,

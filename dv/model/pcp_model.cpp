@@ -337,9 +337,9 @@ uint64_t charge_packed(const std::vector<uint8_t>& records, size_t& next, uint64
     case REC_SPC:
       return words + 4;
     case REC_REPSPC:
-      return 2;
+      return ceil_div(frames * 8, 2 * lanes) + 1;
     case REC_LEAF_IF:
-      return 1;
+      return ceil_div(frames * 2, 2 * lanes);
     default:
       throw std::runtime_error("unknown record code");
   }
