@@ -428,6 +428,92 @@ selector takes the job to the cycle in which its last result word is in the
 result buffer, and are reported apart. The tests compare the cycle fields of
 a record with the bound and the timing rules, not with an exact value.
 
+Packed jobs
+-----------
+
+A packed job decodes F frames of one code shape at L = 1 in one pass over the
+schedule, as the interface specification defines it. Frame f is held in path
+slot f, and its results are exactly those of the same frame decoded alone as
+a job of one frame at L = 1. Every record that a job at L = 1 keeps for its
+one path, the parity flip of an SPC node included, is kept once for each
+slot. Packed jobs need the path slots of list decoding, so the build without
+list decoding never accepts them.
+
+Packed layout
+~~~~~~~~~~~~~
+
+The front end writes frame f's positions below N/2 from offset f · N/2 of the
+channel buffer's low half, and its positions from N/2 on from offset f · N/2
+of the high half. Each frame's root vector therefore has its first half in
+the low half and its second half in the high half, as the root of a job of
+one frame has.
+
+A read beat of the decoder carries two half words of LANES LLRs, one from
+each half. A node vector of length N_v arrives with its first half in the
+first half word and its second half in the second. When several frames share
+a beat, frame k of the beat owns lanes k · N_v/2 to (k + 1) · N_v/2 − 1 of
+both half words, and the frames fill the beats in order.
+
+An f or g step into a child of length N_v at least LANES issues once for each
+frame, frames back to back, each as in a job of one frame. A step into a
+child shorter than LANES is packed. It reads the parent of length 2 · N_v
+with G = LANES / N_v frames a beat and issues ceil(F / G) beats. The node
+decoders read 2 · LANES LLRs a beat, so a node shorter than 2 · LANES takes
+G = 2 · LANES / N_v frames a beat, and every reduction of the node (the REP
+sum, the SPC parity and its least reliable position, the f of a leaf IF) is
+computed over each frame's pair of half segments alone. A node of 2 · LANES
+and above issues its beats once for each frame, frames back to back.
+
+Selection of a packed job
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The selector takes the frames in order. It builds its CRC tables, one for a
+full word and one for the tail length (K − C) mod LANES, once per job, and
+loads ``CRC_INIT`` into the CRC register again for each frame. It writes each
+frame's result at that frame's offset whether or not its CRC passed, and
+sets bit f of ``CRC_PASS`` when frame f passes.
+
+Packed cycle bound
+~~~~~~~~~~~~~~~~~~
+
+The bound of a packed job is the sum of the charges below over every step of
+the schedule, each step being charged once for all F frames. With
+W_F(N_v) = ceil(F · N_v / (2 · LANES)), the charges are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles at L = 1 with F frames
+   * - f or g step entering a node of length N_v
+     - ceil(F · N_v / LANES)
+   * - rate-0
+     - 1
+   * - rate-1, N_v up to 128
+     - W_F(N_v)
+   * - rate-1, N_v of 256 and above
+     - max(W_F(N_v), 3)
+   * - REP
+     - W_F(N_v) + 4
+   * - SPC
+     - W_F(N_v) + 4
+   * - REP-SPC
+     - W_F(8) + 1
+   * - leaf IF
+     - W_F(2)
+
+The word count of each node is that of all F frames, while the fixed latency
+of a node decoder is charged once per step and not once per frame. At F = 1,
+W_F is W, and W(8) and W(2) are 1, so every charge equals the charge at L = 1
+and the bound is that of a job of one frame.
+
+For example, with 64 lanes and F = 3, the tree of N = 64 whose root has a
+rate-0 left child and a rate-1 right child is charged ceil(3 · 32 / 64) = 2
+for the f step, 1 for the rate-0 leaf, 2 for the g step and
+ceil(3 · 32 / 128) = 1 for the rate-1 leaf, so its bound is 6 cycles against
+4 at F = 1. Decode cycles of a packed job are counted as for a job of one
+frame, from the first step of the job to the end of its last node step.
+
 Profile cache
 -------------
 

@@ -218,6 +218,20 @@ takes the job to the cycle in which its last write response is taken. A job
 that writes no output counts up to the cycle in which the last beat of its
 frame leaves the pipeline, and a job that did no work reports zero.
 
+Packed jobs
+-----------
+
+A packed encode job carries F frames of one code shape, as the interface
+specification defines it. The frames share the job's frozen mask. Frame f's
+payload starts at byte f · ceil((K − C) / 8) of the payload buffer, and its E
+coded bits at byte f · ceil(E / 8) of the output buffer, packed as the bits of
+a job of one frame. Each frame thus starts on a byte boundary, and the unused
+high bits of its last output byte are zero.
+
+While CAP bit 20 is clear, an encode job with F above 1 completes UNSUPPORTED
+from validation and does no memory access. The bit is clear in every build of
+this release, because the packed encode path is not built.
+
 Ports
 -----
 

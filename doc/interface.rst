@@ -238,12 +238,12 @@ read as zero, and W1C bits are cleared by writing one.
      - ``CAP``
      - RO
      - build
-     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (5, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17, Chase post-processing accepted in bit 18 (set in every build)
+     - LANES in 7:0, log2 N_MAX in 11:8, log2 of the largest list size in 15:12 (5, or 0 without list decoding), list decoding accepted in bit 16, soft combining accepted in bit 17, Chase post-processing accepted in bit 18 (set in every build), packed decode accepted in bit 19, packed encode accepted in bit 20
    * - 0x010
      - ``CTRL``
      - RW
      - 0000_0000
-     - bit 0 DEC_EN, bit 1 ENC_EN, bit 2 CPL_EN, bit 4 STOP
+     - bit 0 DEC_EN, bit 1 ENC_EN, bit 2 CPL_EN, bit 4 STOP, bit 5 PACK_EN
    * - 0x014
      - ``CMD``
      - WO
@@ -339,6 +339,12 @@ read as zero, and W1C bits are cleared by writing one.
      - RW
      - 0000_0000
      - consumer index in bits 15:0, written by software
+
+CAP bit 19 is set only in builds in which packed decode jobs work, and never
+in the build without list decoding. CAP bit 20 is set only in builds in which
+packed encode jobs work. The packed data paths are not built in this release,
+so both bits read 0 in every build. PACK_EN enables the ``FRAMES`` field of
+the descriptors (see Packed jobs).
 
 Unused bits read as zero. ``BASE`` and ``SIZE_LOG2`` writes are ignored while
 the ring's enable bit in ``CTRL`` is set. A ``SIZE_LOG2`` value above 15 is
@@ -488,8 +494,8 @@ bytes by their ring.
      - CRC length C, 0 to 24
    * - 0x0D
      - 1
-     - reserved
-     - ignored
+     - ``FRAMES``
+     - F − 1, where F is the number of frames of a packed job, read only while ``PACK_EN`` is set
    * - 0x0E
      - 2
      - ``PROFILE_ID``
@@ -621,15 +627,33 @@ does no other memory access. When several checks fail, INVALID is reported.
      - INVALID
    * - decode with ``CHASE_T`` above zero: ``CHASE_T`` above 6, C of 0, P above 2^T, or ``CHASE_T`` above E
      - INVALID
+   * - ``PACK_EN`` set and ``FRAMES`` above 31
+     - INVALID
+   * - decode with ``PACK_EN`` set and F above 1: ``LIST_SIZE`` other than 1, ``ADAPTIVE``, ``COMBINE``, or ``CHASE_T`` above zero
+     - INVALID
+   * - decode with ``PACK_EN`` set and F above 1: N above 4,096, or P · N above N_MAX
+     - INVALID
    * - decode: ``LIST_SIZE`` above 1 or ``ADAPTIVE`` in a build without list decoding
      - UNSUPPORTED
    * - decode: ``COMBINE`` in a build without soft combining
+     - UNSUPPORTED
+   * - decode with ``PACK_EN`` set and F above 1 in a build whose CAP bit 19 is clear
+     - UNSUPPORTED
+   * - encode with ``PACK_EN`` set and F above 1 in a build whose CAP bit 20 is clear
      - UNSUPPORTED
 
 With the default N_MAX of 32,768 the two list checks allow L = 2, 4 and 8 up
 to N = 4,096, L = 16 up to N = 2,048 and L = 32 up to N = 1,024. With an
 N_MAX of 4,096 they allow L = 32 up to N = 128. The same checks apply to
 Lmax in adaptive mode.
+
+In the packed rows F is ``FRAMES`` + 1 and P is F rounded up to a power of
+two. None of them applies while ``PACK_EN`` is clear, whatever byte 0x0D
+holds. With the default N_MAX the packed decode limit allows F up to 8 at
+N = 4,096, 16 at N = 2,048 and 32 up to N = 1,024, and with an N_MAX of 4,096
+it allows F of 32 up to N = 128. Encode jobs have no limit on F · N. Every
+packed job with F above 1 that passes the other checks completes UNSUPPORTED
+in this release, because CAP bits 19 and 20 are clear.
 
 After the descriptor checks, the decoder compares K with the number of clear
 bits in the frozen mask. A job whose K differs completes INVALID without
@@ -708,9 +732,52 @@ Buffer lengths
    * - encode output
      - ceil(E / 8)
 
+A packed job of F frames multiplies every length but that of the frozen mask
+by F: its decode input is F · E bytes, its decode result F · R bytes, where R
+is ceil((K − C) / 8), or N / 8 with ``OUT_CODEWORD``, its encode payload
+F · ceil((K − C) / 8) bytes and its encode output F · ceil(E / 8) bytes.
+
 Bit streams are packed LSB first: bit j of a stream is bit j mod 8 of byte
 j / 8. The unused high bits of a written stream's last byte are zero. The
 unused high bits of a read stream's last byte are ignored.
+
+Packed jobs
+~~~~~~~~~~~
+
+A packed job carries F frames of one code shape, with one N, K, E, frozen
+set, CRC and rate matching, and the block decodes or encodes all of them in
+one pass. F is ``FRAMES`` + 1, from 1 to 32. ``FRAMES`` is read only while
+``PACK_EN`` is set in CTRL. While ``PACK_EN`` is clear, byte 0x0D is ignored
+as in earlier releases, so software may leave any value there, and every job
+has one frame. A job with F of 1 behaves exactly as the same job with
+``PACK_EN`` clear.
+
+The frames follow each other in the job's buffers, and the job reads one
+frozen mask for all of them. Frame f, counted from 0, starts at byte f · E of
+the decode input and at byte f · R of the decode result. It starts at byte
+f · ceil((K − C) / 8) of the encode payload and at byte f · ceil(E / 8) of the
+encode output. Each frame of a bit stream therefore starts on a byte
+boundary, and the unused high bits of a frame's last byte are written as
+zero and ignored on read. A scatter list describes the whole buffer, so a
+frame can cross the boundary between two entries.
+
+A packed decode runs at L = 1. Each frame's result is exactly that of the
+same frame decoded alone as a job of one frame at L = 1, and it is written
+whether or not the frame's CRC passed. The record reports ``LIST_USED`` of 1,
+``ATTEMPTS`` of 1, and ``CYCLES`` and ``SELECT_CYCLES`` of the whole job.
+CRC_OK is set when C is above zero and every frame passes its CRC, and
+``CRC_PASS`` gives the outcome of each frame.
+
+Errors and aborts act on the whole job. An abort, a DMA error or a
+scatter-list error ends it with the status that a job of one frame reports
+in the same case, and an abort or a failed read leaves no frame's result in
+the result buffer. The rules of Stop, idle and abort apply unchanged, with
+the write-back of a packed decode beginning at its first result write.
+
+A descriptor takes the value of PACK_EN in force when the block checks it.
+The order of a PACK_EN write and the check of a descriptor already fetched
+is free (see Requests that meet), so software must change PACK_EN only while
+no descriptor has been published that has not yet completed.
 
 Completion records
 ------------------
@@ -764,14 +831,20 @@ Completion records
      - ``SELECT_CYCLES``
      - decode: cycles spent in selection; encode: zero
    * - 0x14
-     - 12
+     - 4
+     - ``CRC_PASS``
+     - decode: bit f set when frame f of a packed job passed its CRC
+   * - 0x18
+     - 8
      - reserved
      - zero
 
 CRC_OK is set when C is above zero and the selected path's CRC matches. It is
 clear when C is zero. For a job that ends with any status other than OK,
 CRC_OK is clear and the cycle counts hold what was counted until the job
-ended. The cycle counters saturate at 2^32 − 1.
+ended. The cycle counters saturate at 2^32 − 1. ``CRC_PASS`` is zero for a job
+of one frame, for an encode job, for C of zero and for any status other than
+OK.
 
 ``ATTEMPTS`` counts every decode attempt that the core started, Chase
 patterns included, so a Chase job reports at most 2 + 64. ``CYCLES`` is the
@@ -1015,6 +1088,8 @@ Requests that meet
      - the read completes and its jobs run; no further descriptor is read
    * - a write to CTRL clearing an enable bit while its ring is being read
      - the read in progress completes and its jobs run
+   * - a write to PACK_EN and descriptors already fetched, in the prefetch queue or in a read in progress
+     - the order is free: each such descriptor is checked with the old or the new value
    * - two abort writes naming different jobs
      - each is handled in its own cycle; the register port takes one write at a time
    * - an abort write and a Chase job's pattern attempt starting
