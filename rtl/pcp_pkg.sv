@@ -28,6 +28,11 @@ package pcp_pkg;
   localparam int unsigned LIST_W = L_MAX_LOG2 + 1;
   localparam int unsigned CRC_MAX = 24;
 
+  // packed jobs, which no build accepts until the packed data paths are built
+  localparam int unsigned FRAMES_MAX = 32;
+  localparam bit PACK_DEC_EN = 1'b0;
+  localparam bit PACK_ENC_EN = 1'b0;
+
   // identity
   localparam logic [31:0] ID_VALUE = 32'h5043_5031;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
@@ -131,7 +136,7 @@ package pcp_pkg;
     logic [31:0] crc_init;
     logic [31:0] crc_poly;
     logic [15:0] profile_id;
-    logic [7:0]  reserved_0d;
+    logic [7:0]  frames;
     logic [7:0]  crc_len;
     logic [15:0] e_len;
     logic [15:0] k_len;
@@ -145,7 +150,8 @@ package pcp_pkg;
 
   // 32-byte completion record, byte 0 in the low bits
   typedef struct packed {
-    logic [95:0] reserved_14;
+    logic [63:0] reserved_18;
+    logic [31:0] crc_pass;
     logic [31:0] select_cycles;
     logic [31:0] cycles;
     logic [15:0] ring_index;
@@ -369,6 +375,7 @@ package pcp_pkg;
     logic      enc_en;
     logic      cpl_en;
     logic      stop;
+    logic      pack_en;
     ring_cfg_t dec_ring;
     ring_cfg_t enc_ring;
     ring_cfg_t cpl_ring;

@@ -40,12 +40,15 @@
 #define PCP_CAP_LIST_EN           (1u << 16)
 #define PCP_CAP_COMBINE_EN        (1u << 17)
 #define PCP_CAP_CHASE_EN          (1u << 18)
+#define PCP_CAP_PACK_DEC_EN       (1u << 19)
+#define PCP_CAP_PACK_ENC_EN       (1u << 20)
 
 /* CTRL */
 #define PCP_CTRL_DEC_EN       (1u << 0)
 #define PCP_CTRL_ENC_EN       (1u << 1)
 #define PCP_CTRL_CPL_EN       (1u << 2)
 #define PCP_CTRL_STOP         (1u << 4)
+#define PCP_CTRL_PACK_EN      (1u << 5)
 
 /* CMD, write only, reads as zero */
 #define PCP_CMD_PROFILE_FLUSH (1u << 0)
@@ -84,6 +87,7 @@
 #define PCP_DESC_K            0x08u
 #define PCP_DESC_E            0x0Au
 #define PCP_DESC_CRC_LEN      0x0Cu
+#define PCP_DESC_FRAMES       0x0Du
 #define PCP_DESC_PROFILE_ID   0x0Eu
 #define PCP_DESC_CRC_POLY     0x10u
 #define PCP_DESC_CRC_INIT     0x14u
@@ -106,6 +110,9 @@
 #define PCP_FLAGS_DEC_VALID   0xFFFFu
 #define PCP_FLAGS_ENC_VALID   0x0038u
 
+/* FRAMES holds the frame count less one, read only while PACK_EN is set */
+#define PCP_FRAMES_MAX        32u
+
 /* completion record, 32 bytes, little endian */
 #define PCP_CPL_BYTES         32u
 #define PCP_CPL_TAG           0x00u
@@ -118,6 +125,7 @@
 #define PCP_CPL_RING_INDEX    0x0Au
 #define PCP_CPL_CYCLES        0x0Cu
 #define PCP_CPL_SELECT_CYCLES 0x10u
+#define PCP_CPL_CRC_PASS      0x14u
 
 #define PCP_CPL_FLAG_CRC_OK         (1u << 0)
 #define PCP_CPL_FLAG_COMB_UNDEFINED (1u << 1)

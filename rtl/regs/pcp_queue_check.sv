@@ -5,6 +5,7 @@ module pcp_queue_check
 (
   input  desc_t   desc_i,
   input  logic    encode_i,
+  input  logic    pack_en_i,
   output job_t    job_o,
   output status_e status_o
 );
@@ -12,6 +13,7 @@ module pcp_queue_check
   localparam int unsigned LEN_W = N_MAX_LOG2 + 2;
   localparam int unsigned N_LOG2_W = $bits(job_o.n_log2);
   localparam int unsigned LOAD_LOG2_W = 9;
+  localparam int unsigned FRAMES_LOG2 = $clog2(FRAMES_MAX);
 
   logic [LEN_W-1:0]       n_len;
   logic [LEN_W-1:0]       k_len;
@@ -29,6 +31,13 @@ module pcp_queue_check
   logic                   chase_on;
   logic                   chase_bad;
   logic                   flags_bad;
+  logic [FRAMES_LOG2:0]   frames_log2;
+  logic [LOAD_LOG2_W-1:0] pack_load_log2;
+  logic                   multi_frame;
+  logic                   frames_bad;
+  logic                   pack_mode_bad;
+  logic                   pack_size_bad;
+  logic                   pack_unsupported;
   logic                   invalid;
   logic                   unsupported;
   logic                   unused_fields;
@@ -72,12 +81,35 @@ module pcp_queue_check
                                   ((desc_i.flags.chase_p >> desc_i.flags.chase_t) != '0) ||
                                   (desc_i.e_len < 16'(desc_i.flags.chase_t)));
 
-  assign invalid = n_bad || k_bad || e_bad || crc_bad || flags_bad ||
-                   (!encode_i && (list_bad || adaptive_bad || chase_bad));
+  // log2 of FRAMES + 1 rounded up to a power of two is the bit length of FRAMES, which matters
+  // only where FRAMES is in range
+  always_comb begin
+    frames_log2 = '0;
+    for (int unsigned i = 0; i < FRAMES_LOG2; i++) begin
+      if (desc_i.frames[i]) begin
+        frames_log2 = (FRAMES_LOG2 + 1)'(i + 1);
+      end
+    end
+  end
 
-  assign unsupported = !encode_i &&
-                       ((!LIST_EN && (list_multi || desc_i.flags.adaptive)) ||
-                        (!COMBINE_EN && desc_i.flags.combine));
+  assign pack_load_log2 = LOAD_LOG2_W'(desc_i.n_log2) + LOAD_LOG2_W'(frames_log2);
+
+  // packed checks, none of which applies while PACK_EN is clear
+  assign multi_frame      = pack_en_i && (desc_i.frames != '0);
+  assign frames_bad       = pack_en_i && (desc_i.frames > 8'(FRAMES_MAX - 1));
+  assign pack_mode_bad    = multi_frame && ((desc_i.list_size != 8'd1) || desc_i.flags.adaptive ||
+                                            desc_i.flags.combine || chase_on);
+  assign pack_size_bad    = multi_frame && ((desc_i.n_log2 > 8'(LIST_N_MAX_LOG2)) ||
+                                            (pack_load_log2 > LOAD_LOG2_W'(N_MAX_LOG2)));
+  assign pack_unsupported = multi_frame && (encode_i ? !PACK_ENC_EN : !PACK_DEC_EN);
+
+  assign invalid = n_bad || k_bad || e_bad || crc_bad || flags_bad || frames_bad ||
+                   (!encode_i && (list_bad || adaptive_bad || chase_bad || pack_mode_bad ||
+                                  pack_size_bad));
+
+  assign unsupported = pack_unsupported ||
+                       (!encode_i && ((!LIST_EN && (list_multi || desc_i.flags.adaptive)) ||
+                                      (!COMBINE_EN && desc_i.flags.combine)));
 
   always_comb begin
     if (invalid) begin
@@ -108,7 +140,6 @@ module pcp_queue_check
     job_o.comb_addr  = desc_i.comb_addr;
   end
 
-  assign unused_fields = ^{desc_i.reserved_38, desc_i.reserved_0d,
-                           desc_i.crc_poly[31:24], desc_i.crc_init[31:24]};
+  assign unused_fields = ^{desc_i.reserved_38, desc_i.crc_poly[31:24], desc_i.crc_init[31:24]};
 
 endmodule

@@ -127,8 +127,8 @@ module pcp_queue_cpl
   entry_t      head_entry;
   logic        unused_cfg;
 
-  assign unused_cfg = ^{cfg_i.dec_en, cfg_i.enc_en, cfg_i.stop, cfg_i.dec_ring, cfg_i.enc_ring,
-                        cfg_i.dec_prod, cfg_i.enc_prod};
+  assign unused_cfg = ^{cfg_i.dec_en, cfg_i.enc_en, cfg_i.stop, cfg_i.pack_en, cfg_i.dec_ring,
+                        cfg_i.enc_ring, cfg_i.dec_prod, cfg_i.enc_prod};
 
   // a decode job is done once its combining write-back has reported its last response
   assign comb_wait   = dec_done_i.buf_valid && comb_pending_i[dec_done_i.buf_id];
@@ -197,6 +197,9 @@ module pcp_queue_cpl
     dec_record.ring_index    = dec_done_i.job.ring_index;
     dec_record.cycles        = dec_done_i.decode_cycles;
     dec_record.select_cycles = dec_done_i.select_cycles;
+
+    // every job that reaches the decoder has one frame while no build accepts packed decodes
+    dec_record.crc_pass      = '0;
 
     dec_info           = '0;
     dec_info.slots     = dec_done_i.prof.pinned;
@@ -370,7 +373,11 @@ module pcp_queue_cpl
   `PCP_ASSERT(error_in_flight_a, resp_error |-> in_flight != '0, clk_i, rst_ni)
   `PCP_ASSERT(
     record_reserved_a,
-    resp_ok |-> record_q[head_entry].reserved_14 == '0 && record_q[head_entry].reserved_flags == '0,
+    resp_ok |-> record_q[head_entry].reserved_18 == '0 && record_q[head_entry].reserved_flags == '0,
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    crc_pass_packed_only_a,
+    resp_ok && ((record_q[head_entry].status != ST_OK) || (record_q[head_entry].job_type == JOB_ENCODE) || !PACK_DEC_EN) |-> record_q[head_entry].crc_pass == '0,
     clk_i, rst_ni)
   `PCP_ASSERT(retire_decode_only_a, retire_q.valid |-> $past(dec_free_o), clk_i, rst_ni)
   `PCP_ASSERT(full_no_record_a, ring_full_o |-> !take && !raise, clk_i, rst_ni)

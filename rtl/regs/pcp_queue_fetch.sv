@@ -224,10 +224,11 @@ module pcp_queue_fetch
 
   // check and hand over
   pcp_queue_check u_check (
-    .desc_i   (desc_q),
-    .encode_i (ring_q),
-    .job_o    (check_job),
-    .status_o (check_status)
+    .desc_i    (desc_q),
+    .encode_i  (ring_q),
+    .pack_en_i (cfg_i.pack_en),
+    .job_o     (check_job),
+    .status_o  (check_status)
   );
 
   always_comb begin
@@ -297,6 +298,14 @@ module pcp_queue_fetch
     clk_i, rst_ni)
   `PCP_ASSERT(request_in_ring_a,
               issue |-> (32'(slot) + 32'(fetch_count)) <= (32'(slot_mask) + 32'd1), clk_i, rst_ni)
+  `PCP_ASSERT(
+    frames_range_a,
+    push_valid_o && cfg_i.pack_en && (desc_q.frames >= 8'(FRAMES_MAX)) |-> push_token_o.status == ST_INVALID,
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    one_frame_accepted_a,
+    push_valid_o && (push_token_o.status == ST_OK) && cfg_i.pack_en && (desc_q.frames != '0) |-> (ring_q ? PACK_ENC_EN : PACK_DEC_EN),
+    clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(beat_valid_known_a, rd_beat_valid_i, clk_i, rst_ni)
   `PCP_ASSERT(dec_cons_next_a, cons_next_q[DEC] == cons_q[DEC][RING_IDX_W-1:FETCH_W] + 1'b1, clk_i,
               rst_ni)

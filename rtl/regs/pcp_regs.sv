@@ -77,7 +77,15 @@ module pcp_regs
   localparam int unsigned CPL_ALIGN_LOG2 = $clog2(CPL_BYTES);
 
   localparam word_t CAP_VALUE = word_t'({
-    13'd0, 1'b1, COMBINE_EN, LIST_EN, 4'(LIST_EN ? L_MAX_LOG2 : 0), 4'(N_MAX_LOG2), 8'(LANES)
+    11'd0,
+    PACK_ENC_EN,
+    PACK_DEC_EN,
+    1'b1,
+    COMBINE_EN,
+    LIST_EN,
+    4'(LIST_EN ? L_MAX_LOG2 : 0),
+    4'(N_MAX_LOG2),
+    8'(LANES)
   });
 
   // byte strobe merge
@@ -107,12 +115,14 @@ module pcp_regs
   logic        w_hs;
   logic        ar_hs;
   logic        write_en;
+  logic        ctrl_write;
 
   // register state
   logic        dec_en_q;
   logic        enc_en_q;
   logic        cpl_en_q;
   logic        stop_q;
+  logic        pack_en_q;
   irq_cause_t  irq_enable_q;
   irq_coalesce_t irq_coalesce_q;
   logic [AXI_ADDR_W-1:DESC_ALIGN_LOG2] dec_base_q;
@@ -151,10 +161,11 @@ module pcp_regs
   // registers are word wide, so the byte offset is dropped
   assign unused_byte_addr = ^{s_axil_awaddr_i[1:0], s_axil_araddr_i[1:0]};
 
-  assign aw_hs    = s_axil_awvalid_i && s_axil_awready_o;
-  assign w_hs     = s_axil_wvalid_i && s_axil_wready_o;
-  assign ar_hs    = s_axil_arvalid_i && s_axil_arready_o;
-  assign write_en = aw_q && w_q;
+  assign aw_hs      = s_axil_awvalid_i && s_axil_awready_o;
+  assign w_hs       = s_axil_wvalid_i && s_axil_wready_o;
+  assign ar_hs      = s_axil_arvalid_i && s_axil_arready_o;
+  assign write_en   = aw_q && w_q;
+  assign ctrl_write = write_en && (waddr_q == OFS_CTRL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,7 +196,7 @@ module pcp_regs
   end
 
   // register views
-  assign ctrl_word     = word_t'({stop_q, 1'b0, cpl_en_q, enc_en_q, dec_en_q});
+  assign ctrl_word     = word_t'({pack_en_q, stop_q, 1'b0, cpl_en_q, enc_en_q, dec_en_q});
   assign dec_base_word = {dec_base_q[31:DESC_ALIGN_LOG2], DESC_ALIGN_LOG2'(0)};
   assign enc_base_word = {enc_base_q[31:DESC_ALIGN_LOG2], DESC_ALIGN_LOG2'(0)};
   assign cpl_base_word = {cpl_base_q[31:CPL_ALIGN_LOG2], CPL_ALIGN_LOG2'(0)};
@@ -247,6 +258,7 @@ module pcp_regs
       enc_en_q        <= 1'b0;
       cpl_en_q        <= 1'b0;
       stop_q          <= 1'b0;
+      pack_en_q       <= 1'b0;
       irq_enable_q    <= '0;
       irq_coalesce_q  <= '0;
       dec_base_q      <= '0;
@@ -271,10 +283,11 @@ module pcp_regs
       if (write_en) begin
         unique case (waddr_q)
           OFS_CTRL: begin
-            dec_en_q <= write_word[0];
-            enc_en_q <= write_word[1];
-            cpl_en_q <= write_word[2];
-            stop_q   <= write_word[4];
+            dec_en_q  <= write_word[0];
+            enc_en_q  <= write_word[1];
+            cpl_en_q  <= write_word[2];
+            stop_q    <= write_word[4];
+            pack_en_q <= write_word[5];
           end
           OFS_CMD: begin
             profile_flush_q <= wstrb_q[0] && write_word[0];
@@ -367,6 +380,7 @@ module pcp_regs
     cfg_o.enc_en             = enc_en_q;
     cfg_o.cpl_en             = cpl_en_q;
     cfg_o.stop               = stop_q;
+    cfg_o.pack_en            = pack_en_q;
     cfg_o.dec_ring.base      = {dec_base_q, DESC_ALIGN_LOG2'(0)};
     cfg_o.dec_ring.size_log2 = dec_log2_q;
     cfg_o.enc_ring.base      = {enc_base_q, DESC_ALIGN_LOG2'(0)};
@@ -397,6 +411,9 @@ module pcp_regs
                         }, clk_i, rst_ni)
   `PCP_ASSERT_HANDSHAKE(axil_ar_a, s_axil_arvalid_i, s_axil_arready_o, s_axil_araddr_i, clk_i,
                         rst_ni)
+  `PCP_ASSERT(pack_en_by_ctrl_a, (pack_en_q != $past(pack_en_q)) |-> $past(ctrl_write), clk_i,
+              rst_ni)
+  `PCP_ASSERT(pack_dec_needs_list_a, !CAP_VALUE[19] || LIST_EN, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(aw_known_a, s_axil_awvalid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(w_known_a, s_axil_wvalid_i, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(ar_known_a, s_axil_arvalid_i, clk_i, rst_ni)
