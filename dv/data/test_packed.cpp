@@ -7,11 +7,6 @@ namespace {
 using Pieces = std::vector<std::pair<uint64_t, size_t>>;
 
 constexpr uint32_t kCtrlRings = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
-constexpr uint32_t kCtrlPackEn = 1u << 5;
-#ifdef PCP_CTRL_PACK_EN
-static_assert(PCP_CTRL_PACK_EN == kCtrlPackEn, "PACK_EN is CTRL bit 5");
-#endif
-constexpr unsigned kFramesByte = 0x0D;
 constexpr uint8_t kGuard = 0xA5;
 
 // one job as software queues it; desc.frames is the byte placed at 0x0D
@@ -81,7 +76,7 @@ Queued queue(DataEnv& env, const PackedJob& job, bool pack_en) {
   q.output = e.output;
   q.out = e.out;
   q.index = env.put(job.decode, d, e);
-  env.mem.wr8(env.entry_addr(job.decode ? env.dec : env.enc, q.index, kDescBytes) + kFramesByte, job.desc.frames);
+  env.mem.wr8(env.entry_addr(job.decode ? env.dec : env.enc, q.index, kDescBytes) + PCP_DESC_FRAMES, job.desc.frames);
   note("%s: queued at index %u, model %s", q.what.c_str(), q.index, status_name(e.record.status).c_str());
   return q;
 }
@@ -122,8 +117,8 @@ void check_crc_pass_zero(DataEnv& env, const char* what) {
 
 void set_pack_en(DataEnv& env, bool pack_en) {
   env.wait_idle();
-  env.wr(PCP_CTRL, kCtrlRings | (pack_en ? kCtrlPackEn : 0));
-  PCP_CHECK_EQ(env.rd(PCP_CTRL), kCtrlRings | (pack_en ? kCtrlPackEn : 0), "CTRL with PACK_EN");
+  env.wr(PCP_CTRL, kCtrlRings | (pack_en ? PCP_CTRL_PACK_EN : 0));
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), kCtrlRings | (pack_en ? PCP_CTRL_PACK_EN : 0), "CTRL with PACK_EN");
 }
 
 std::vector<uint8_t> noisy_frame(DataEnv& env, const std::vector<uint8_t>& frozen, const Descriptor& d, double ebn0_db) {
@@ -371,7 +366,7 @@ PCP_TEST(packed_validation) {
     e.record.status = status;
     env.make_room(rule.decode);
     const uint16_t index = env.put(rule.decode, d, e);
-    env.mem.wr8(env.entry_addr(rule.decode ? env.dec : env.enc, index, kDescBytes) + kFramesByte, rule.desc.frames);
+    env.mem.wr8(env.entry_addr(rule.decode ? env.dec : env.enc, index, kDescBytes) + PCP_DESC_FRAMES, rule.desc.frames);
   }
   env.doorbell(true);
   env.doorbell(false);

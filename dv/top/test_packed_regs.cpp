@@ -4,25 +4,25 @@ using namespace pcp;
 
 namespace {
 
-constexpr uint32_t kPackEn = 1u << 5;
-#ifdef PCP_CTRL_PACK_EN
-static_assert(PCP_CTRL_PACK_EN == kPackEn, "PACK_EN is CTRL bit 5");
-#endif
 constexpr uint32_t kCtrlBits = 0x37;
-constexpr uint32_t kCapPackDecode = 1u << 19;
-constexpr uint32_t kCapPackEncode = 1u << 20;
 
 }  // namespace
 
 // PACK_EN resets to zero, reads back and takes its byte strobe; CAP shows no packed job kind
 PCP_TEST(pack_en_regs) {
+  PCP_CHECK_EQ(PCP_CTRL_PACK_EN, 1u << 5, "register header PACK_EN");
+  PCP_CHECK_EQ(PCP_CAP_PACK_DEC_EN | PCP_CAP_PACK_ENC_EN, 3u << 19, "register header CAP packed bits");
+  PCP_CHECK_EQ(PCP_DESC_FRAMES, 0x0D, "register header descriptor FRAMES");
+  PCP_CHECK_EQ(PCP_CPL_CRC_PASS, 0x14, "register header record CRC_PASS");
+  PCP_CHECK_EQ(PCP_FRAMES_MAX, uint32_t(FRAMES_MAX), "register header most frames");
+
   Env env;
   env.power_on();
   PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after reset");
 
   // CAP bits 19 and 20 clear in every build of this release, and every other field as before
   const uint32_t cap = env.rd(PCP_CAP);
-  PCP_CHECK_EQ(cap & (kCapPackDecode | kCapPackEncode), 0, "CAP packed decode and encode bits");
+  PCP_CHECK_EQ(cap & (PCP_CAP_PACK_DEC_EN | PCP_CAP_PACK_ENC_EN), 0, "CAP packed decode and encode bits");
   PCP_CHECK_EQ(cap, cap_expected(), "CAP");
   check(!pack_decode_accepted(build()) && !pack_encode_accepted(build()), "the build description accepts packed jobs");
   env.wr(PCP_CAP, 0xFFFFFFFF);
@@ -31,21 +31,23 @@ PCP_TEST(pack_en_regs) {
 
   // PACK_EN alone, beside the other bits, and under each strobe
   uint32_t shadow = 0;
-  for (uint32_t value : {kPackEn, kPackEn | PCP_CTRL_STOP, 0xFFFFFFFFu, 0u, kPackEn | 0xFFFFFF00u, 0xFFFFFFDFu, kPackEn}) {
+  const uint32_t values[] = {PCP_CTRL_PACK_EN, PCP_CTRL_PACK_EN | PCP_CTRL_STOP, 0xFFFFFFFFu, 0u,
+                             PCP_CTRL_PACK_EN | 0xFFFFFF00u, 0xFFFFFFDFu, PCP_CTRL_PACK_EN};
+  for (uint32_t value : values) {
     env.wr(PCP_CTRL, value);
     shadow = value & kCtrlBits;
     PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow, "CTRL read back");
   }
   for (unsigned strb = 0; strb < 16; ++strb) {
-    const uint32_t value = (strb & 1) ? (shadow ^ kPackEn) : uint32_t(env.rng()) | kPackEn;
+    const uint32_t value = (strb & 1) ? (shadow ^ PCP_CTRL_PACK_EN) : uint32_t(env.rng()) | PCP_CTRL_PACK_EN;
     env.wr(PCP_CTRL, value, strb);
     if (strb & 1) shadow = (shadow & ~0xFFu) | (value & 0xFF & kCtrlBits);
     PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow, "CTRL after a strobed write");
   }
 
   // reset clears PACK_EN
-  env.wr(PCP_CTRL, kPackEn);
-  PCP_CHECK_EQ(env.rd(PCP_CTRL), kPackEn, "CTRL with PACK_EN before reset");
+  env.wr(PCP_CTRL, PCP_CTRL_PACK_EN);
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), PCP_CTRL_PACK_EN, "CTRL with PACK_EN before reset");
   env.power_on();
   PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after a second reset");
   PCP_CHECK_EQ(env.rd(PCP_CAP), cap, "CAP after a second reset");
@@ -56,8 +58,8 @@ PCP_TEST(pack_en_regs) {
 PCP_TEST(pack_en_jobs) {
   Env env;
   env.power_on();
-  env.start(3, 3, 4, 0x7 | kPackEn);
-  PCP_CHECK_EQ(env.rd(PCP_CTRL), 0x7 | kPackEn, "CTRL with the rings and PACK_EN");
+  env.start(3, 3, 4, 0x7 | PCP_CTRL_PACK_EN);
+  PCP_CHECK_EQ(env.rd(PCP_CTRL), 0x7 | PCP_CTRL_PACK_EN, "CTRL with the rings and PACK_EN");
   const Code code = make_code(6, 32, 64, 0, 7);
   env.put_job(true, code, 0x51);
   env.put_job(false, code, 0x52);
@@ -68,13 +70,13 @@ PCP_TEST(pack_en_jobs) {
   e.record.status = validate(two, true, build(), true);
   PCP_CHECK_EQ(e.record.status, ST_UNSUPPORTED, "model status of a decode of two frames");
   const uint16_t index = env.put(true, two, e);
-  env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + 0x0D, 1);
+  env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + PCP_DESC_FRAMES, 1);
   Expect encode_expect;
   encode_expect.record.status = validate(two, false, build(), true);
   PCP_CHECK_EQ(encode_expect.record.status, ST_UNSUPPORTED, "model status of an encode of two frames");
   two.tag = 0x54;
   const uint16_t encode_index = env.put(false, two, encode_expect);
-  env.mem.wr8(env.entry_addr(env.enc, encode_index, kDescBytes) + 0x0D, 1);
+  env.mem.wr8(env.entry_addr(env.enc, encode_index, kDescBytes) + PCP_DESC_FRAMES, 1);
   env.doorbell(true);
   env.doorbell(false);
   env.collect(4);

@@ -20,7 +20,7 @@ std::vector<RegSpec> reg_table() {
       {0x000, "ID", RO, 0x50435031, 0},
       {0x004, "VERSION", RO, 0x00010002, 0},
       {0x008, "CAP", RO, cap_expected(), 0},
-      {0x010, "CTRL", RW, 0, 0x17},
+      {0x010, "CTRL", RW, 0, 0x37},
       {0x014, "CMD", WO, 0, 0},
       {0x018, "STATUS", RO, 0x1, 0},
       {0x020, "DEC_ABORT", WO, 0, 0},
@@ -225,7 +225,7 @@ PCP_TEST(access_types) {
   // CTRL while both producer indices equal the consumers, so nothing is fetched
   for (uint32_t v : {0xFFFFFFFFu, 0x00000017u, 0x00000001u, 0x00000010u, 0xFFFFFFE8u, 0u}) {
     env.wr(PCP_CTRL, v);
-    shadow[PCP_CTRL] = v & 0x17;
+    shadow[PCP_CTRL] = v & 0x37;
     PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow[PCP_CTRL], "CTRL read back");
   }
 
@@ -322,7 +322,7 @@ PCP_TEST(byte_strobes) {
   for (unsigned strb = 0; strb < 16; strb++) {
     uint32_t v = uint32_t(env.rng());
     env.wr(PCP_CTRL, v, strb);
-    shadow[PCP_CTRL] = merge(shadow[PCP_CTRL], v, strb) & 0x17;
+    shadow[PCP_CTRL] = merge(shadow[PCP_CTRL], v, strb) & 0x37;
     PCP_CHECK_EQ(env.rd(PCP_CTRL), shadow[PCP_CTRL], "CTRL after a strobed write");
   }
   env.wr(PCP_CTRL, 0);
