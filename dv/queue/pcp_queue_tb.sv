@@ -28,6 +28,7 @@ module pcp_queue_tb;
   localparam logic [31:0] CTRL_ENC_EN     = 32'h02;
   localparam logic [31:0] CTRL_CPL_EN     = 32'h04;
   localparam logic [31:0] CTRL_STOP       = 32'h10;
+  localparam logic [31:0] CTRL_PACK_EN    = 32'h20;
   localparam logic [31:0] CTRL_ALL        = 32'h07;
 
   localparam logic [31:0] ST_IDLE_BIT     = 32'h1;
@@ -48,6 +49,11 @@ module pcp_queue_tb;
   localparam logic [31:0] SPEC_VERSION    = 32'h0001_0002;
   localparam int          SPEC_LIST_MAX   = 32;
   localparam int          SPEC_LIST_N_MAX = 4096;
+
+  // packed jobs: no build of this release accepts more than one frame
+  localparam int          SPEC_FRAMES_MAX = 32;
+  localparam bit          SPEC_PACK_DEC   = 1'b0;
+  localparam bit          SPEC_PACK_ENC   = 1'b0;
 
   // clock, reset and random numbers
   logic        clk;
@@ -358,6 +364,7 @@ module pcp_queue_tb;
   int          retires;
   int          seq;
   int          ties;
+  bit          sw_pack_en;
 
   function automatic status_e spec_status(input desc_t d, input int ring);
     int  n_log2 = int'(d.n_log2);
@@ -368,6 +375,8 @@ module pcp_queue_tb;
     int  l = int'(d.list_size);
     int  t = int'(d.flags.chase_t);
     int  p = int'(d.flags.chase_p) + 1;
+    int  frames = int'(d.frames) + 1;
+    int  frames_pow2 = 1;
     bit  bad = 0;
     bit  refused = 0;
     logic [15:0] flags = d.flags;
@@ -387,6 +396,17 @@ module pcp_queue_tb;
       if (flags[2] && !COMBINE_EN) refused = 1;
     end else begin
       if ((flags & 16'hFFC7) != 0) bad = 1;
+    end
+    // packed checks, read only while PACK_EN is set
+    while (frames_pow2 < frames) frames_pow2 *= 2;
+    if (sw_pack_en) begin
+      if (frames > SPEC_FRAMES_MAX) bad = 1;
+      if (frames > 1 && ring == DEC) begin
+        if (l != 1 || flags[0] || flags[2] || t > 0) bad = 1;
+        if (n > SPEC_LIST_N_MAX || frames_pow2 * n > int'(N_MAX)) bad = 1;
+        if (!SPEC_PACK_DEC) refused = 1;
+      end
+      if (frames > 1 && ring == ENC && !SPEC_PACK_ENC) refused = 1;
     end
     if (bad) return ST_INVALID;
     if (refused) return ST_UNSUPPORTED;
@@ -418,7 +438,7 @@ module pcp_queue_tb;
     d.in_addr       = {rnd(), rnd()};
     d.out_addr      = {rnd(), rnd()};
     d.comb_addr     = {rnd(), rnd()};
-    d.reserved_0d   = 8'(rnd());
+    d.frames        = 8'(rnd());
     d.reserved_38   = {rnd(), rnd()};
     if (urange(1, 100) <= invalid_percent) begin
       unique case (urange(0, 8))
@@ -1206,7 +1226,16 @@ module pcp_queue_tb;
     exp_cpl_prod = value[15:0];
     sw_cpl_cons  = value[15:0];
     reg_write(R_CPL_RING + R_CONS, value);
-    reg_write(R_CTRL, CTRL_ALL);
+    reg_write(R_CTRL, CTRL_ALL | (sw_pack_en ? CTRL_PACK_EN : 32'h0));
+  endtask
+
+  // PACK_EN changes only while no published descriptor is waiting for its record
+  task automatic set_pack_en(input bit value);
+    drain(0);
+    wait_idle();
+    sw_pack_en = value;
+    reg_write(R_CTRL, CTRL_ALL | (value ? CTRL_PACK_EN : 32'h0));
+    expect_eq(queue_cfg.pack_en, value, "PACK_EN to the queue");
   endtask
 
   task automatic consume();
@@ -1296,6 +1325,7 @@ module pcp_queue_tb;
     sw_cpl_cons  = '0;
     sw_prod[DEC] = '0;
     sw_prod[ENC] = '0;
+    sw_pack_en   = 0;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1337,7 +1367,8 @@ module pcp_queue_tb;
     expect_eq(rdata, 32'h5043_5031, "first read after reset");
 
     cap = 32'(LANES) | (32'(N_MAX_LOG2) << 8) | (LIST_EN ? 32'($clog2(SPEC_LIST_MAX)) << 12 : 0) |
-          (32'(LIST_EN) << 16) | (32'(COMBINE_EN) << 17) | (32'h1 << 18);
+          (32'(LIST_EN) << 16) | (32'(COMBINE_EN) << 17) | (32'h1 << 18) |
+          (32'(SPEC_PACK_DEC) << 19) | (32'(SPEC_PACK_ENC) << 20);
     reg_expect(R_ID, 32'h5043_5031, "ID");
     reg_expect(R_VERSION, SPEC_VERSION, "VERSION");
     reg_expect(R_CAP, cap, "CAP");
@@ -1366,9 +1397,18 @@ module pcp_queue_tb;
 
     // read-write registers and their masks
     reg_write(R_CTRL, 32'hFFFF_FFE8);
-    reg_expect(R_CTRL, 32'h0000_0008 & 32'h17, "CTRL unused bits");
+    reg_expect(R_CTRL, 32'hFFFF_FFE8 & 32'h37, "CTRL unused bits");
+    expect_eq(queue_cfg.pack_en, 1, "PACK_EN to the queue");
     reg_write(R_CTRL, CTRL_STOP);
     reg_expect(R_CTRL, CTRL_STOP, "CTRL STOP");
+    expect_eq(queue_cfg.pack_en, 0, "PACK_EN cleared to the queue");
+    reg_write(R_CTRL, CTRL_PACK_EN);
+    reg_expect(R_CTRL, CTRL_PACK_EN, "CTRL PACK_EN alone");
+    reg_write(R_CTRL, 32'h0, 4'b1110);
+    reg_expect(R_CTRL, CTRL_PACK_EN, "CTRL PACK_EN without its strobe");
+    reg_write(R_CTRL, 32'hFFFF_FF00, 4'b0001);
+    reg_expect(R_CTRL, 0, "CTRL PACK_EN cleared by its strobe");
+    expect_eq(queue_cfg.pack_en, 0, "PACK_EN cleared by its strobe to the queue");
     reg_write(R_CTRL, 0);
     reg_write(R_IRQ_ENABLE, 32'hFFFF_FFFF);
     reg_expect(R_IRQ_ENABLE, 32'hF, "IRQ_ENABLE mask");
@@ -2735,6 +2775,157 @@ module pcp_queue_tb;
     scenario_end();
   endtask
 
+  // a valid job of one frame at length 2^n_log2 with the given FRAMES byte
+  function automatic desc_t frames_desc(input int ring, input int n_log2, input int frames);
+    desc_t d;
+    int    n = 1 << n_log2;
+    d           = random_desc(ring, 0);
+    d.n_log2    = 8'(n_log2);
+    d.k_len     = 16'(urange(1, n));
+    d.e_len     = 16'(urange(int'(d.k_len), n));
+    d.crc_len   = 8'(urange(0, (int'(d.k_len) - 1 < 24) ? int'(d.k_len) - 1 : 24));
+    d.list_size = 8'd1;
+    d.frames    = 8'(frames);
+    return d;
+  endfunction
+
+  // packed checks with PACK_EN clear and set: the frame count alone, P * N around N_MAX and
+  // N around 4,096, each decode mode that excludes packing, rules combined, and junk or a single
+  // frame in byte 0x0D beside random fields
+  task automatic test_packed_validation();
+    desc_t   cases [$];
+    desc_t   d;
+    int      frame_counts [17] = '{0, 1, 2, 3, 4, 7, 8, 15, 16, 30, 31, 32, 33, 64, 127, 128, 255};
+    int      edge_frames [9] = '{1, 2, 3, 4, 7, 8, 15, 16, 31};
+    int      mode_frames [3] = '{0, 1, 31};
+    int      largest [4][2];
+    int      seen [2][3];
+    scenario_begin("packed job validation");
+
+    // the frame limits the specification states, against the rule that the expectations follow
+    if (N_MAX_LOG2 == 15) largest = '{'{4096, 8}, '{2048, 16}, '{1024, 32}, '{32, 32}};
+    else if (N_MAX_LOG2 == 12) largest = '{'{4096, 1}, '{256, 16}, '{128, 32}, '{32, 32}};
+    else fail($sformatf("no packed limits stated for N_MAX_LOG2 of %0d", N_MAX_LOG2));
+    sw_pack_en = 1;
+    foreach (largest[i]) begin
+      for (int above = 0; above < 2; above++) begin
+        status_e want;
+        int      f = largest[i][1] + above;
+        d = frames_desc(DEC, $clog2(largest[i][0]), f - 1);
+        d.flags = '0;
+        if (f == 1) want = ST_OK;
+        else if (f > SPEC_FRAMES_MAX || above) want = ST_INVALID;
+        else want = ST_UNSUPPORTED;
+        expect_eq(spec_status(d, DEC), want, $sformatf("rule at N = %0d, F = %0d", largest[i][0], f));
+      end
+    end
+    sw_pack_en = 0;
+
+    set_traffic(3, 3);
+    setup_rings(4, 4, 5);
+    for (int pack = 0; pack < 2; pack++) begin
+      set_pack_en(pack[0]);
+      seen = '{default: 0};
+      for (int ring = 0; ring < 2; ring++) begin
+        cases.delete();
+
+        // the frame count alone
+        foreach (frame_counts[i]) cases.push_back(frames_desc(ring, 6, frame_counts[i]));
+
+        // P * N around N_MAX, and N around 4,096
+        for (int n = 5; n <= 13; n++) begin
+          foreach (edge_frames[i]) begin
+            if (n > int'(N_MAX_LOG2)) continue;
+            cases.push_back(frames_desc(ring, n, edge_frames[i]));
+          end
+        end
+        d = frames_desc(ring, 5, 1);
+        d.n_log2 = 8'(N_MAX_LOG2 + 1);
+        cases.push_back(d);
+
+        // decode modes that a packed job may not use, each alone
+        foreach (mode_frames[i]) begin
+          for (int mode = 0; mode < 6; mode++) begin
+            d = frames_desc(ring, 7, mode_frames[i]);
+            d.k_len   = 16'd40;
+            d.e_len   = 16'd100;
+            d.crc_len = 8'd8;
+            unique case (mode)
+              0: d.list_size = 8'd2;
+              1: d.list_size = 8'd4;
+              2: d.list_size = 8'd32;
+              3: begin
+                d.list_size      = 8'd2;
+                d.flags.adaptive = 1'b1;
+              end
+              4: d.flags.combine = 1'b1;
+              default: begin
+                d.flags.chase_t = 3'd2;
+                d.flags.chase_p = 6'd3;
+              end
+            endcase
+            cases.push_back(d);
+          end
+        end
+
+        // rules combined
+        d = frames_desc(ring, 6, 40);
+        d.k_len = '0;
+        cases.push_back(d);
+        d = frames_desc(ring, 6, 40);
+        d.list_size = 8'd2;
+        cases.push_back(d);
+        d = frames_desc(ring, 12, 15);
+        d.list_size = 8'd8;
+        d.flags.combine = 1'b1;
+        cases.push_back(d);
+        d = frames_desc(ring, 6, 3);
+        d.list_size = 8'd3;
+        cases.push_back(d);
+        d = frames_desc(ring, 6, 3);
+        d.flags.chase_t = 3'd7;
+        cases.push_back(d);
+        d = frames_desc(ring, 6, 3);
+        d.flags.adaptive = 1'b1;
+        d.list_size = 8'd2;
+        d.crc_len = 8'd0;
+        cases.push_back(d);
+
+        // a single frame or junk in byte 0x0D beside random fields
+        for (int i = 0; i < 20; i++) begin
+          d = random_desc(ring, 60);
+          d.frames = 8'd0;
+          cases.push_back(d);
+          cases.push_back(random_desc(ring, 60));
+        end
+
+        foreach (cases[i]) begin
+          status_e want = spec_status(cases[i], ring);
+          seen[ring][int'(want == ST_INVALID) + 2 * int'(want == ST_UNSUPPORTED)]++;
+          submit_one(ring, cases[i]);
+        end
+      end
+      drain(0);
+      for (int ring = 0; ring < 2; ring++) begin
+        for (int want = 0; want < 3; want++) begin
+          if (seen[ring][want] == 0 && !(pack == 0 && want == 2)) begin
+            fail($sformatf("PACK_EN %0d ring %0d: no job expected %s", pack, ring,
+                           (want == 0) ? "OK" : (want == 1) ? "INVALID" : "UNSUPPORTED"));
+          end
+        end
+      end
+    end
+
+    // PACK_EN returns to zero at reset
+    set_pack_en(1);
+    reg_expect(R_CTRL, CTRL_ALL | CTRL_PACK_EN, "CTRL with PACK_EN set");
+    reg_write(R_CTRL, CTRL_PACK_EN);
+    do_reset();
+    reg_expect(R_CTRL, 0, "CTRL after reset");
+    expect_eq(queue_cfg.pack_en, 0, "PACK_EN to the queue after reset");
+    scenario_end();
+  endtask
+
   // ---------------------------------------------------------------------------------------
   // main
 
@@ -2770,6 +2961,7 @@ module pcp_queue_tb;
       test_access_types();
       test_ring_sizes();
       test_validation();
+      test_packed_validation();
       test_cpl_full();
       test_fetch_error(DEC, 0);
       test_fetch_error(DEC, 1);
