@@ -97,7 +97,8 @@ void check_comb(DataEnv& env, const Queued& q) {
   bool guards = true;
   for (auto& piece : q.comb)
     for (unsigned i = 0; i < 16; ++i)
-      guards = guards && env.mem.rd8(piece.first - 16 + i) == kGuard && env.mem.rd8(piece.first + piece.second + i) == kGuard;
+      guards = guards && env.mem.rd8(piece.first - 16 + i) == kGuard &&
+               env.mem.rd8(piece.first + piece.second + i) == kGuard;
   check(guards, "%s: bytes next to the combining buffer were written", q.what.c_str());
 }
 
@@ -121,7 +122,8 @@ void set_pack_en(DataEnv& env, bool pack_en) {
   PCP_CHECK_EQ(env.rd(PCP_CTRL), kCtrlRings | (pack_en ? PCP_CTRL_PACK_EN : 0), "CTRL with PACK_EN");
 }
 
-std::vector<uint8_t> noisy_frame(DataEnv& env, const std::vector<uint8_t>& frozen, const Descriptor& d, double ebn0_db) {
+std::vector<uint8_t> noisy_frame(DataEnv& env, const std::vector<uint8_t>& frozen, const Descriptor& d,
+                                 double ebn0_db) {
   const std::vector<uint8_t> payload = random_bits(d.k - d.crc_len, env.rng);
   const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, d.crc_len, d.crc_poly, d.crc_init), frozen);
   const double rate = double(d.k - d.crc_len) / d.e;

@@ -2059,7 +2059,8 @@ void test_packed_bound() {
   }
   for (const auto& code : {std::make_pair(15, 29492), std::make_pair(11, 1723), std::make_pair(10, 512)}) {
     const std::vector<uint8_t> records = compile_profile(frozen_bhattacharyya(code.first, code.second, 4.0));
-    for (int lanes : {16, 64}) same = same && bound_packed(records, code.first, lanes, 1) == bound_l1(records, code.first, lanes);
+    for (int lanes : {16, 64})
+      same = same && bound_packed(records, code.first, lanes, 1) == bound_l1(records, code.first, lanes);
     profiles += 2;
   }
   check(same, "packed bound at F = 1 equals the L = 1 bound on " + std::to_string(profiles) + " profiles");

@@ -1426,7 +1426,7 @@ EncodeJob encode_job(const Descriptor& desc, uint16_t ring_index, const std::vec
 
   job.reads_payload = true;
   job.output_defined = true;
-  if (payload.size() < encode_in_bytes(desc, frames)) throw std::invalid_argument("encode payload shorter than F frames");
+  if (payload.size() < encode_in_bytes(desc, frames)) throw std::invalid_argument("encode payload shorter than its frames");
 
   // frame f's payload from byte f·ceil((K − C)/8), its output from byte f·ceil(E/8)
   const size_t payload_bytes = encode_in_bytes(desc);

@@ -80,5 +80,6 @@ PCP_TEST(pack_en_jobs) {
   env.doorbell(true);
   env.doorbell(false);
   env.collect(4);
-  for (const CplRecord& r : env.records) check(r.c.crc_pass == 0, "record tag %x: CRC_PASS %08x", r.c.tag, r.c.crc_pass);
+  for (const CplRecord& r : env.records)
+    check(r.c.crc_pass == 0, "record tag %x: CRC_PASS %08x", r.c.tag, r.c.crc_pass);
 }
