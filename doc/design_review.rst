@@ -8,7 +8,8 @@ transfers, the encoder's overlapped frames and the combining write-back were
 reviewed after they were built, against the requirements and the
 specifications without the RTL (DR-23 to DR-29). The plan of Chase
 post-processing was reviewed in the same way before its design (DR-30 to
-DR-34), and so was the plan of list sizes of 16 and 32 (DR-35 to DR-37).
+DR-34), and so was the plan of list sizes of 16 and 32 (DR-35 to DR-37) and
+that of packed short codes (DR-38 to DR-42).
 Each finding below was worked as a concrete case and fixed in the plan or the
 design. The last column names the test or run that covers the case, with the
 make target that runs it. A finding whose cover has not run yet says so.
@@ -207,3 +208,28 @@ make target that runs it. A finding whose cover has not run yet says so.
      - medium
      - A list decode ends after the last metric update lands, the selector reads the paths by (metric, path index), and the decoder specification states that the drain cycles are not decode cycles.
      - ``list_l32_trailing_rate0`` (``test-data``): the case at L = 2, 8 and 32, and ``list_l32_rate_matching``, a shortened (1024, 512) at L = 32, bit-exact to the model. Hand-worked order cases in ``test-model``.
+   * - DR-38
+     - Packed encode of 32 frames at N = E = 32,768 with IN_SG, whose payload list has a zero-length entry in frame 2. Frame 0 leaves the second pass about 15,000 cycles before the payload read ends, and 32 frames cannot be held on chip. An output request that waits for the read deadlocks the pipeline for F ≥ 3, and one opened at frame 0 leaves 122,880 bytes owed on an open write transfer after the SG_ERROR, so the job never completes.
+     - high
+     - The output is one transfer opened when frame 0 reaches rate matching. A later read or list error completes it with zero bytes, the job ends DMA_ERROR or SG_ERROR, and the output buffer is undefined. An abort after it opens has no effect.
+     - Not run yet: the packed encode path is not built, and packed encode jobs complete UNSUPPORTED (``packed_validation`` and ``pack_en_jobs`` check that). The planned cover is the case as stated, errors in the first and last frame at N = 32, and an abort before and after the output opens.
+   * - DR-39
+     - Packed decode of 4 frames of (32, 16) whose last leaf is SPC(8). One node beat decides all four frames and makes four parity flips, but L = 1 keeps one flip record, so three frames leave with odd parity and differ from the same frames decoded alone. Noiseless frames never flip.
+     - high
+     - Every per-path record of L = 1 becomes one per slot. The SPC flip is written and applied per lane group and latched in the codeword view.
+     - Not run yet: the packed decode path is not built. The model's self-tests (``test-model``) decode noisy packed jobs frame by frame against the same frames alone, and the planned top-level cover is noisy packed jobs ending in SPC leaves of 4 and 8 with flips in some frames only.
+   * - DR-40
+     - Packed decode of 4 frames of (32, 31), an SPC root. The low word holds each frame's positions 0 to 15 in lanes 16k to 16k + 15 and the high word positions 16 to 31 in the same lanes, so a reduction over 32 adjacent lanes mixes frames 0 and 1. REP and SPC roots at N = 64 behave the same way.
+     - medium
+     - Frame k of a packed beat owns lanes k·N_v/2 to (k+1)·N_v/2 − 1 of both half words, and every node reduction runs over that pair of half segments (decoder specification, Packed jobs).
+     - Not run yet: the packed decode path is not built. The planned cover is REP, SPC and rate-1 roots packed at N = 32 and 64 with F = 2, 3 and 32 against the model.
+   * - DR-41
+     - Packed encode of 32 frames of (32, 16) with C = 6. The 10 payload bits of a frame are CRC pieces of 8 and 2 bits, so a CRC table rebuilt per piece costs 2 cycles a frame and leaves exactly 16.0 coded bits per cycle with no cycle for reseeds, fill or drain. The selector pays 2 to 4 cycles a frame the same way.
+     - medium
+     - The CRC engines build the tables of a full word and of the tail length (K − C) mod LANES once per job and reseed per frame without a rebuild.
+     - Not run yet: neither packed path is built. The planned cover is the packed rows of ``make perf`` against their figures.
+   * - DR-42
+     - A driver written for release 1.2 leaves 0x03 in descriptor byte 0x0D, which that release ignores. A decode at N = 1,024 with a 63-byte result buffer would become a job of 4 frames that passes validation, reads 3,072 bytes past its input and writes 189 bytes past its result buffer.
+     - medium
+     - CTRL bit PACK_EN (reset 0) enables the FRAMES field. While it is clear the byte is ignored as before.
+     - ``packed_frames_byte`` and ``packed_one_frame`` (``test-data``): junk of 0x03, 0x1F and 0xFF in byte 0x0D on every job kind with PACK_EN clear gives the result of a clean descriptor, and the same descriptors with PACK_EN set give the model's result. ``pack_en_regs`` (``test-top``) and the queue testbench's packed checks (``test-queue``).
