@@ -55,6 +55,7 @@ module pcp_dma_rd_ch
   piece_t       piece;
   logic         walker_dma_error;
   logic         walker_sg_error;
+  logic         walker_fail;
   logic         walker_idle;
   logic         split_valid;
   burst_t       split_burst;
@@ -143,6 +144,7 @@ module pcp_dma_rd_ch
     .piece_ready_i (piece_ready),
     .dma_error_o   (walker_dma_error),
     .sg_error_o    (walker_sg_error),
+    .fail_o        (walker_fail),
     .idle_o        (walker_idle)
   );
 
@@ -161,9 +163,10 @@ module pcp_dma_rd_ch
     .idle_o        (split_idle)
   );
 
-  // a burst goes out only with buffer space reserved for every beat
+  // a burst goes out only with buffer space reserved for every beat, and none in the cycle in
+  // which a failed entry sets the status
   assign burst_beats   = CREDIT_W'(split_burst.shape.len) + 1'b1;
-  assign burst_valid_o = split_valid && !stopped && !hold_i && shape_ready &&
+  assign burst_valid_o = split_valid && !stopped && !walker_fail && !hold_i && shape_ready &&
                          (credit_q >= burst_beats);
   assign burst_o       = split_burst;
 
@@ -316,5 +319,7 @@ module pcp_dma_rd_ch
   `PCP_ASSERT(inflight_range_a, inflight_q <= CREDIT_W'(BUF_DEPTH) - credit_q, clk_i, rst_ni)
   `PCP_ASSERT(returned_data_a, (inflight_q == '0) |-> !data_valid_i, clk_i, rst_ni)
   `PCP_ASSERT(last_once_a, (beat_valid_o && beat_o.last) |-> final_sent_q, clk_i, rst_ni)
+  `PCP_ASSERT(stop_a, (walker_fail || (data_valid_i && data_err_i)) |=> (stopped && !burst_valid_o),
+              clk_i, rst_ni)
 
 endmodule

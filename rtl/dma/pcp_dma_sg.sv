@@ -30,6 +30,7 @@ module pcp_dma_sg
 
   output logic      dma_error_o,
   output logic      sg_error_o,
+  output logic      fail_o,
   output logic      idle_o
 );
 
@@ -50,7 +51,9 @@ module pcp_dma_sg
   logic      entry_err_q;
   piece_t    entry_q;
   logic      entry_ok;
+  logic      entry_covers;
   logic      entry_covers_q;
+  logic      entry_fail_q;
   xfer_len_t entry_take;
   xfer_len_t entry_left;
 
@@ -66,15 +69,20 @@ module pcp_dma_sg
                          (piece_count < PIECE_CNT_W'(PIECE_DEPTH));
   assign fetch_addr_o  = {list_q, ENTRY_OFF_W'(0)};
 
+  assign entry_covers = (entry_i.len >= remain_q);
+
   // entries are registered ahead of the length arithmetic, which is too long a path from the
   // read data of a far walker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
       entry_err_q   <= 1'b0;
+      entry_fail_q  <= 1'b0;
     end else begin
       entry_valid_q <= entry_valid_i;
       entry_err_q   <= entry_err_i;
+      entry_fail_q  <= entry_valid_i && (entry_err_i || (entry_i.len == '0) ||
+                                         (entry_i.last && !entry_covers));
     end
   end
 
@@ -84,7 +92,7 @@ module pcp_dma_sg
   always_ff @(posedge clk_i) begin
     if (entry_valid_i) begin
       entry_q        <= '{addr: entry_i.addr, len: entry_i.len, last: entry_i.last};
-      entry_covers_q <= (entry_i.len >= remain_q);
+      entry_covers_q <= entry_covers;
     end
   end
 
@@ -96,6 +104,11 @@ module pcp_dma_sg
   assign dma_error_o = entry_valid_q && !stop_i && entry_err_q;
   assign sg_error_o  = entry_valid_q && !stop_i && !entry_err_q &&
                        ((entry_q.len == '0) || (!entry_covers_q && entry_q.last));
+
+  // The failure of the entry is decided beside the length compare and taken from a flop, so that
+  // the channel can hold its bursts in the cycle before its status is set with no longer path to
+  // the address arbiter.
+  assign fail_o = entry_fail_q;
 
   // pieces in list order
   assign piece_push  = start_i ? !req_i.sg : entry_ok;
@@ -186,5 +199,7 @@ module pcp_dma_sg
   `PCP_ASSERT(remain_stable_a, entry_valid_q |-> $stable(remain_q), clk_i, rst_ni)
   `PCP_ASSERT(list_carry_a, list_carry_q |-> !fetch_valid_o, clk_i, rst_ni)
   `PCP_ASSERT(past_last_a, fetch_grant_i |-> more_q, clk_i, rst_ni)
+  `PCP_ASSERT(fail_error_a, (dma_error_o || sg_error_o) == (fail_o && !stop_i), clk_i, rst_ni)
+  `PCP_ASSERT(fail_entry_a, fail_o |-> (entry_valid_q && !entry_ok), clk_i, rst_ni)
 
 endmodule

@@ -99,6 +99,7 @@ module pcp_dma_wr_ch
   piece_t       piece;
   logic         walker_dma_error;
   logic         walker_sg_error;
+  logic         walker_fail;
   logic         walker_idle;
   logic         split_valid;
   logic         split_ready;
@@ -220,6 +221,9 @@ module pcp_dma_wr_ch
         end
       end
     end
+
+    `PCP_ASSERT(resp_stop_a, (resp_hit && resp_err_i) |=> (slot_status_q[t] != ST_OK), clk_i,
+                rst_ni)
   end
 
   // pieces and bursts
@@ -240,6 +244,7 @@ module pcp_dma_wr_ch
     .piece_ready_i (piece_ready),
     .dma_error_o   (walker_dma_error),
     .sg_error_o    (walker_sg_error),
+    .fail_o        (walker_fail),
     .idle_o        (walker_idle)
   );
 
@@ -302,8 +307,10 @@ module pcp_dma_wr_ch
     end
   end
 
-  // a burst of a failed transfer takes no address and ends at its grant
-  assign burst_valid_o = addr_valid && (complete_q != '0);
+  // A burst of a failed transfer takes no address and ends at its grant. No burst is granted in
+  // the cycle in which a failed entry sets the status, so a burst of an older transfer waits that
+  // cycle too.
+  assign burst_valid_o = addr_valid && (complete_q != '0) && !walker_fail;
   assign burst_drop_o  = (slot_status_q[queued.slot] != ST_OK);
   assign grant_drop    = burst_grant_i && burst_drop_o;
   assign grant_issue   = burst_grant_i && !burst_drop_o;
@@ -469,6 +476,7 @@ module pcp_dma_wr_ch
               clk_i, rst_ni)
   `PCP_ASSERT(issued_room_a, grant_issue |-> issued_ready, clk_i, rst_ni)
   `PCP_ASSERT(resp_issued_a, resp_valid_i |-> issued_valid, clk_i, rst_ni)
+  `PCP_ASSERT(stop_a, walker_fail |=> stopped, clk_i, rst_ni)
   `PCP_ASSERT(idle_quiet_a, (open_q == '0) |-> (!input_q && !addr_valid && !issued_valid), clk_i,
               rst_ni)
   `PCP_ASSERT(idle_walker_a,
