@@ -52,6 +52,142 @@ void random_clients(Env& env) {
   }
 }
 
+// cycles from the response that fails a transfer to the last cycle in which one of its bursts or
+// list entry reads is first presented at the master port, as the interface specification gives it
+constexpr uint64_t kStopCycles = 2;
+
+// A transfer expected to fail, watched at the master port. It fails at its first non-OKAY response
+// on its client's ID, at the first non-OKAY response to one of its list entries, or at the
+// response to its entry fail_entry, whose content breaks the list rules.
+struct Watched {
+  std::string what;
+  bool write;
+  unsigned id;
+  Buffer buf;
+  int fail_entry;
+  uint64_t failed = UINT64_MAX;
+  unsigned after = 0;     // addresses first presented after the failing response
+  unsigned at_bound = 0;  // of those, presented exactly kStopCycles after it
+  unsigned late = 0;      // presented later, and not right behind an address held at the bound
+  uint64_t first_late = 0;
+  // per address channel (read, write): on a channel backed up at the bound, the address valid then
+  // may have one queued behind it
+  bool held[2] = {false, false};
+  uint64_t behind[2] = {UINT64_MAX, UINT64_MAX};
+};
+
+class StopMonitor {
+ public:
+  explicit StopMonitor(Env& env) : env_(env) {
+    env.tb.on_before_edge([this] { sample(); });
+  }
+
+  Watched& watch(const std::string& what, bool write, unsigned id, const Buffer& b, int fail_entry = -1) {
+    watched_.push_back({what, write, id, b, fail_entry});
+    return watched_.back();
+  }
+
+  // every watched transfer failed, and none presented an address beyond the bound
+  void check_all() {
+    for (auto& w : watched_) {
+      check(w.failed != UINT64_MAX, "%s: no failing response seen", w.what.c_str());
+      check(w.late == 0, "%s: %u addresses first presented beyond the bound, the first %llu cycles after the "
+            "failing response", w.what.c_str(), w.late, (unsigned long long)w.first_late);
+      note("%s: %u addresses after the failing response, %u at the bound", w.what.c_str(), w.after, w.at_bound);
+    }
+  }
+
+ private:
+  struct Channel {
+    bool valid, ready, first;
+    unsigned id;
+    uint64_t lo, hi;
+  };
+
+  Env& env_;
+  std::deque<Watched> watched_;
+  std::deque<uint64_t> entries_;  // entry reads accepted and not yet answered, in order
+  bool pending_[2] = {false, false};
+  // an address was held back, and one has been valid in every cycle since
+  bool backed_[2] = {false, false};
+
+  static bool on_data(const Watched& w, const Channel& c) {
+    if (c.id != w.id) return false;
+    for (auto& p : w.buf.pieces)
+      if (p.used && c.lo < p.addr + p.used && p.addr < c.hi) return true;
+    return false;
+  }
+
+  static bool on_list(const Watched& w, uint64_t a) {
+    return w.buf.sg && a >= w.buf.addr && a < w.buf.addr + 16 * w.buf.pieces.size();
+  }
+
+  bool owns(const Watched& w, unsigned channel, const Channel& c) const {
+    if (channel == 1) return w.write && on_data(w, c);
+    return (!w.write && on_data(w, c)) || (c.id == kSgFetchId && on_list(w, c.lo));
+  }
+
+  void sample() {
+    Top* t = env_.top();
+    if (!env_.tb.rst_ni()) {
+      entries_.clear();
+      pending_[0] = pending_[1] = false;
+      backed_[0] = backed_[1] = false;
+      return;
+    }
+    const uint64_t now = env_.mem.cycle();
+
+    // failing responses
+    const bool r_fire = t->m_axi_rvalid_i && t->m_axi_rready_o;
+    const bool b_fire = t->m_axi_bvalid_i && t->m_axi_bready_o;
+    uint64_t entry = UINT64_MAX;
+    if (r_fire && t->m_axi_rid_i == kSgFetchId && !entries_.empty()) {
+      entry = entries_.front();
+      entries_.pop_front();
+    }
+    for (auto& w : watched_) {
+      if (w.failed != UINT64_MAX) continue;
+      bool fails = false;
+      if (!w.write && r_fire && t->m_axi_rid_i == w.id && t->m_axi_rresp_i != RESP_OKAY) fails = true;
+      if (w.write && b_fire && t->m_axi_bid_i == w.id && t->m_axi_bresp_i != RESP_OKAY) fails = true;
+      if (entry != UINT64_MAX && on_list(w, entry) &&
+          (t->m_axi_rresp_i != RESP_OKAY || (w.fail_entry >= 0 && entry == w.buf.addr + 16 * uint64_t(w.fail_entry))))
+        fails = true;
+      if (fails) w.failed = now;
+    }
+
+    // first presentations on both address channels
+    Channel ch[2];
+    ch[0] = {bool(t->m_axi_arvalid_o), bool(t->m_axi_arready_i), false, unsigned(t->m_axi_arid_o),
+             uint64_t(t->m_axi_araddr_o), uint64_t(t->m_axi_araddr_o) + 16 * (uint64_t(t->m_axi_arlen_o) + 1)};
+    ch[1] = {bool(t->m_axi_awvalid_o), bool(t->m_axi_awready_i), false, unsigned(t->m_axi_awid_o),
+             uint64_t(t->m_axi_awaddr_o), uint64_t(t->m_axi_awaddr_o) + 16 * (uint64_t(t->m_axi_awlen_o) + 1)};
+    for (unsigned c = 0; c < 2; c++) ch[c].first = ch[c].valid && !pending_[c];
+
+    for (auto& w : watched_) {
+      if (w.failed == UINT64_MAX) continue;
+      for (unsigned c = 0; c < 2; c++) {
+        if (ch[c].first && owns(w, c, ch[c]) && now > w.failed) {
+          w.after++;
+          if (now == w.failed + kStopCycles) w.at_bound++;
+          if (now > w.failed + kStopCycles && now != w.behind[c] && w.late++ == 0) w.first_late = now - w.failed;
+        }
+        if (now == w.failed + kStopCycles && ch[c].valid && backed_[c]) w.held[c] = true;
+        if (w.held[c] && ch[c].valid && ch[c].ready) {
+          w.behind[c] = now + 1;
+          w.held[c] = false;
+        }
+      }
+    }
+
+    if (ch[0].valid && ch[0].ready && ch[0].id == kSgFetchId) entries_.push_back(ch[0].lo);
+    for (unsigned c = 0; c < 2; c++) {
+      pending_[c] = ch[c].valid && !ch[c].ready;
+      backed_[c] = ch[c].valid && (!ch[c].ready || backed_[c]);
+    }
+  }
+};
+
 }  // namespace
 
 // every alignment and lengths from 1 byte to 32 KB in both directions on all clients at once
@@ -214,25 +350,20 @@ PCP_TEST(read_error) {
   for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
     Env env(AxiMemConfig::stress(), 1'000'000);
     random_clients(env);
+    StopMonitor stops(env);
     Buffer bad = env.direct(16384, 5);
-    // a burst first presented two cycles after the error response was granted after the failure
-    unsigned bad_bursts = 0, late_bursts = 0;
-    uint64_t error_cycle = UINT64_MAX;
+    unsigned bad_bursts = 0;
     unsigned in_flight_at_error = 0;
-    bool pending = false;
+    bool pending = false, failed = false;
     env.tb.on_before_edge([&] {
       Top* t = env.top();
-      uint64_t now = env.mem.cycle();
-      if (t->m_axi_rvalid_i && t->m_axi_rready_o && t->m_axi_rresp_i && t->m_axi_rid_i == RD_LLR) {
-        if (error_cycle == UINT64_MAX) in_flight_at_error = env.mem.rd_outstanding();
-        error_cycle = std::min(error_cycle, now);
+      if (t->m_axi_rvalid_i && t->m_axi_rready_o && t->m_axi_rresp_i && t->m_axi_rid_i == RD_LLR && !failed) {
+        in_flight_at_error = env.mem.rd_outstanding();
+        failed = true;
       }
       bool valid = t->m_axi_arvalid_o;
       uint64_t a = t->m_axi_araddr_o;
-      if (valid && !pending && a + 16 * (t->m_axi_arlen_o + 1u) > bad.addr && a < bad.addr + bad.len) {
-        bad_bursts++;
-        if (error_cycle != UINT64_MAX && now > error_cycle + 2) late_bursts++;
-      }
+      if (valid && !pending && a + 16 * (t->m_axi_arlen_o + 1u) > bad.addr && a < bad.addr + bad.len) bad_bursts++;
       pending = valid && !t->m_axi_arready_i;
     });
     RdXfer x = env.read_of(bad);
@@ -240,6 +371,7 @@ PCP_TEST(read_error) {
     env.mem.add_error(bad.addr + 3000, 8, resp, true, false);
     env.rd[RD_LLR].push(x);
     env.rd[RD_LLR].push(env.read_of(env.direct(3000, 1)));
+    stops.watch("direct read", false, RD_LLR, bad);
     // a scattered read whose third piece fails
     Buffer list = env.scatter(2000, 300);
     RdXfer y = env.read_of(list);
@@ -247,6 +379,7 @@ PCP_TEST(read_error) {
     env.mem.add_error(list.pieces[2].addr + list.pieces[2].used - 1, 1, resp, true, false);
     env.rd[RD_ENC_MASK].push(y);
     env.rd[RD_ENC_MASK].push(env.read_of(env.direct(500, 7)));
+    stops.watch("scattered read", false, RD_ENC_MASK, list);
     // an entry read that fails
     Buffer list2 = env.scatter(900, 200);
     RdXfer z = env.read_of(list2);
@@ -254,12 +387,13 @@ PCP_TEST(read_error) {
     env.mem.add_error(list2.addr + 16 * 2, 16, resp, true, false);
     env.rd[RD_DESC].push(z);
     env.rd[RD_DESC].push(env.read_of(env.direct(64, 0)));
+    stops.watch("read whose entry read fails", false, RD_DESC, list2);
     random_traffic(env, 4, 20);
     env.run_until_quiet(900'000);
     check(env.mem.error_responses() >= 3, "error responses were given");
     // 16 bursts may be in flight when the error returns, and the buffer needs 65
     check(bad_bursts < 40, "failed read stopped issuing bursts after %u", bad_bursts);
-    PCP_CHECK_EQ(late_bursts, 0, "bursts of the failed read issued after its error response");
+    stops.check_all();
     check(in_flight_at_error > 1, "%u read bursts outstanding at the error", in_flight_at_error);
   }
 }
@@ -269,25 +403,20 @@ PCP_TEST(write_error) {
   for (unsigned resp : {unsigned(RESP_SLVERR), unsigned(RESP_DECERR)}) {
     Env env(AxiMemConfig::stress(), 1'000'000);
     random_clients(env);
+    StopMonitor stops(env);
     Buffer bad = env.direct(16384, 11);
-    // a burst first presented two cycles after the error response was granted after the failure
-    unsigned bad_bursts = 0, late_bursts = 0;
-    uint64_t error_cycle = UINT64_MAX;
+    unsigned bad_bursts = 0;
     unsigned in_flight_at_error = 0;
-    bool pending = false;
+    bool pending = false, failed = false;
     env.tb.on_before_edge([&] {
       Top* t = env.top();
-      uint64_t now = env.mem.cycle();
-      if (t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bresp_i && t->m_axi_bid_i == WR_DEC_RESULT) {
-        if (error_cycle == UINT64_MAX) in_flight_at_error = env.mem.wr_outstanding();
-        error_cycle = std::min(error_cycle, now);
+      if (t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bresp_i && t->m_axi_bid_i == WR_DEC_RESULT && !failed) {
+        in_flight_at_error = env.mem.wr_outstanding();
+        failed = true;
       }
       bool valid = t->m_axi_awvalid_o;
       uint64_t a = t->m_axi_awaddr_o;
-      if (valid && !pending && a + 16 * (t->m_axi_awlen_o + 1u) > bad.addr && a < bad.addr + bad.len) {
-        bad_bursts++;
-        if (error_cycle != UINT64_MAX && now > error_cycle + 2) late_bursts++;
-      }
+      if (valid && !pending && a + 16 * (t->m_axi_awlen_o + 1u) > bad.addr && a < bad.addr + bad.len) bad_bursts++;
       pending = valid && !t->m_axi_awready_i;
     });
     WrXfer x = env.write_of(bad);
@@ -295,6 +424,7 @@ PCP_TEST(write_error) {
     env.mem.add_error(bad.addr + 2100, 8, resp, false, true);
     env.wr[WR_DEC_RESULT].push(x);
     env.wr[WR_DEC_RESULT].push(env.write_of(env.direct(5000, 2)));
+    stops.watch("direct write", true, WR_DEC_RESULT, bad);
     // a scattered write whose list read fails
     Buffer list = env.scatter(1500, 200);
     WrXfer y = env.write_of(list);
@@ -302,13 +432,82 @@ PCP_TEST(write_error) {
     env.mem.add_error(list.addr + 16, 16, resp, true, false);
     env.wr[WR_ENC_OUT].push(y);
     env.wr[WR_ENC_OUT].push(env.write_of(env.direct(700, 9)));
+    stops.watch("write whose entry read fails", true, WR_ENC_OUT, list);
     random_traffic(env, 4, 20);
     env.run_until_quiet(900'000);
     check(env.mem.error_responses() >= 2, "error responses were given");
     // 8 bursts may be in flight when the error returns, and the buffer needs 65
     check(bad_bursts < 30, "failed write stopped issuing bursts after %u", bad_bursts);
-    PCP_CHECK_EQ(late_bursts, 0, "bursts of the failed write issued after its error response");
+    stops.check_all();
     check(in_flight_at_error > 1, "%u write bursts outstanding at the error", in_flight_at_error);
+  }
+}
+
+// Failures timed against the bursts of their own transfer, on a burst response and on the second
+// list entry (a non-OKAY entry read, a zero-length entry and a last flag before the buffer is
+// covered), in both directions with the address channels always ready. The failing beat of a read
+// and the memory latency otherwise are swept, so that some failure comes just before a burst is
+// granted. Every kind must present an address exactly at the bound, and none after it.
+PCP_TEST(error_stop_bound) {
+  enum Kind : unsigned { kBurst, kEntryRead, kZeroEntry, kEarlyLast };
+  const char* kinds[4] = {"burst response", "entry read", "zero-length entry", "early last flag"};
+  for (bool write : {false, true}) {
+    const char* dir = write ? "write" : "read";
+    const unsigned id = write ? unsigned(WR_DEC_RESULT) : unsigned(RD_LLR);
+    for (unsigned kind = kBurst; kind <= kEarlyLast; kind++) {
+      unsigned reached = 0;
+      for (unsigned step = 1; step <= 20; step++) {
+        AxiMemConfig cfg;
+        if (kind == kBurst && write)
+          cfg.wr_lat_min = cfg.wr_lat_max = step;
+        else if (kind != kBurst)
+          cfg.rd_lat_min = cfg.rd_lat_max = step;
+        Env env(cfg, 100'000);
+        StopMonitor stops(env);
+        env.rd[RD_LLR].gap_max = 0;
+        env.wr[WR_DEC_RESULT].gap_max = 0;
+
+        Buffer b;
+        int fail_entry = -1;
+        if (kind == kBurst) {
+          // a read fails on one beat of its fourth or fifth burst, whose data comes at the pace of
+          // the buffer space freed, a write on the fourth burst
+          b = env.direct(write ? 16384 : 4096, 0);
+          env.mem.add_error(b.addr + 3 * 256 + (write ? 0 : 16 * step), 16, RESP_SLVERR, !write, write);
+        } else {
+          b.sg = true;
+          for (uint32_t n : {4096u, 512u, 512u}) b.pieces.push_back({env.alloc(n, 16), n, n});
+          b.len = 4096 + 512 + 512;
+          b.addr = env.alloc(16 * 3, 16);
+          for (unsigned i = 0; i < 3; i++)
+            env.write_entry(b.addr + 16 * i, b.pieces[i].addr, b.pieces[i].len, i == 2 || (i == 1 && kind == kEarlyLast));
+          if (kind == kEntryRead) env.mem.add_error(b.addr + 16, 16, RESP_SLVERR, true, false);
+          if (kind == kZeroEntry) {
+            env.mem.wr32(b.addr + 16 + 8, 0);
+            b.pieces[1].used = 0;
+          }
+          fail_entry = 1;
+          b.pieces.resize(2);
+        }
+        const unsigned status = kind == kBurst || kind == kEntryRead ? ST_DMA_ERROR : ST_SG_ERROR;
+        if (write) {
+          WrXfer x = env.write_of(b);
+          x.data.resize(b.len);
+          x.status = status;
+          env.wr[WR_DEC_RESULT].push(x);
+        } else {
+          RdXfer x = env.read_of(b);
+          x.status = status;
+          env.rd[RD_LLR].push(x);
+        }
+        Watched& w = stops.watch(std::string(dir) + ", " + kinds[kind], write, id, b, fail_entry);
+        env.run_until_quiet(90'000);
+        stops.check_all();
+        reached += w.at_bound > 0 ? 1 : 0;
+      }
+      check(reached > 0, "%s, %s: no address first presented %llu cycles after the failing response", dir,
+            kinds[kind], (unsigned long long)kStopCycles);
+    }
   }
 }
 
@@ -350,19 +549,22 @@ PCP_TEST(sg_last_at_region_end) {
 // a zero-length entry or a list that ends early fails with SG_ERROR, and later transfers still work
 PCP_TEST(sg_errors) {
   Env env(AxiMemConfig::stress(), 600'000);
+  StopMonitor stops(env);
   random_clients(env);
+  const char* names[3] = {"zero-length entry", "last flag before the buffer is covered", "list shorter than its buffer"};
   for (unsigned variant = 0; variant < 3; variant++) {
     for (bool write : {false, true}) {
       Buffer b = env.scatter(env.between(200, 3000), 250);
+      size_t i = b.pieces.size() - 1;
       if (variant == 0) {
         // a zero-length entry in the middle
-        size_t i = b.pieces.size() / 2;
+        i = b.pieces.size() / 2;
         env.mem.wr32(b.addr + 16 * i + 8, 0);
         b.pieces[i].used = 0;
         b.pieces.resize(i + 1);
       } else if (variant == 1) {
         // the last flag on an entry before the buffer is covered
-        size_t i = b.pieces.size() > 1 ? b.pieces.size() - 2 : 0;
+        i = b.pieces.size() > 1 ? b.pieces.size() - 2 : 0;
         if (b.pieces.size() == 1) b.len += 1;
         env.mem.wr32(b.addr + 16 * i + 12, 1);
         b.pieces.resize(i + 1);
@@ -370,6 +572,8 @@ PCP_TEST(sg_errors) {
         // a buffer one byte longer than its list
         b.len += 1;
       }
+      stops.watch(std::string(write ? "write, " : "read, ") + names[variant], write, write ? WR_ENC_OUT : RD_PROF_MASK, b,
+                  int(i));
       if (write) {
         WrXfer x = env.write_of(b);
         x.data.resize(b.len);
@@ -386,6 +590,7 @@ PCP_TEST(sg_errors) {
   }
   random_traffic(env, 3, 30);
   env.run_until_quiet(590'000);
+  stops.check_all();
 }
 
 // cancel during a read, before any data, and during a scattered read
