@@ -188,10 +188,24 @@ are issued, written and answered in request order. A done report is given
 only after the write response of every burst of its transfer. Its status is
 OK, DMA_ERROR after a non-OKAY response to one of the transfer's bursts or
 list entries, or SG_ERROR for a list that fails the rules in Scatter lists.
-After an error the transfer issues no further burst, and its remaining beats
-are accepted and discarded. An error ends only its own transfer, so the
-transfers before and after it on the same client complete with their own
-status.
+After an error the transfer issues no further burst or list entry read, and
+its remaining beats are accepted and discarded. An error ends only its own
+transfer, so the transfers before and after it on the same client complete
+with their own status.
+
+A transfer fails at the first response that ends it, which is a non-OKAY
+read beat or write response to one of its bursts or list entries, or the
+response to a list entry that breaks the rules in Scatter lists. Addresses
+that the DMA had already queued can still follow that response at the master
+port, but no burst or list entry read of the failed transfer is presented
+there for the first time later than 2 cycles after the cycle in which the
+response is taken. The bound is the same for read and write transfers. The
+DMA holds up to two addresses for each address channel, so the bound can be
+passed only on a channel that is backed up. If the channel has held an
+address back (valid without ready) before the second cycle and has had an
+address valid in every cycle since, one more address of the transfer can be
+presented, in the cycle after the address valid in the second cycle is
+accepted.
 
 A failed read transfer reaches its client as the last beat, which carries
 the status and no data. The DMA presents that beat no later than 4 cycles
