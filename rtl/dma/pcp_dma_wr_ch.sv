@@ -221,9 +221,6 @@ module pcp_dma_wr_ch
         end
       end
     end
-
-    `PCP_ASSERT(resp_stop_a, (resp_hit && resp_err_i) |=> (slot_status_q[t] != ST_OK), clk_i,
-                rst_ni)
   end
 
   // pieces and bursts
@@ -500,6 +497,20 @@ module pcp_dma_wr_ch
   assign waiting = COUNTED_W'(addr_count) + COUNTED_W'(issued_count);
 
   `PCP_ASSERT(bursts_sum_a, counted == waiting, clk_i, rst_ni)
+
+  // a failed write response has set its transfer's status by the next grant
+  slot_t resp_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_slot_q <= '0;
+    end else begin
+      resp_slot_q <= issued_slot;
+    end
+  end
+
+  `PCP_ASSERT(resp_stop_a, (resp_valid_i && resp_err_i) |=> (slot_status_q[resp_slot_q] != ST_OK),
+              clk_i, rst_ni)
 
   // done reports return in request order, one for each request
   logic [31:0] taken_q;
