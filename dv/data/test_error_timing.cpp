@@ -1,6 +1,87 @@
+#include <functional>
+#include <memory>
+
 #include "data_env.h"
 
 using namespace pcp;
+
+namespace pcp {
+
+// cycles from the response that fails a transfer to the last cycle in which one of its bursts or
+// list entry reads is first presented at the master port, as the interface specification gives it
+constexpr uint64_t kStopCycles = 2;
+
+// the ID that the list entry reads of every client share
+constexpr unsigned kEntryReadId = 7;
+
+// Watches a transfer that fails at the first non-OKAY response on its ID, or to an entry of its
+// list, and returns the closing check. Its bursts lie in its pieces on its ID, and its entry
+// reads in [list_lo, list_hi) on the list ID. An address first presented beyond the bound is
+// accepted only on a channel that had held an address back and had one valid in every cycle since,
+// and only right behind the address valid at the bound.
+std::function<void()> watch_stop(DataEnv& env, bool write, unsigned id, const std::vector<std::pair<uint64_t, size_t>>& data,
+                                 uint64_t list_lo, uint64_t list_hi, const std::string& what) {
+  struct State {
+    std::deque<uint64_t> entries;
+    uint64_t failed = UINT64_MAX;
+    bool pending[2] = {false, false}, backed[2] = {false, false}, held[2] = {false, false};
+    uint64_t behind[2] = {UINT64_MAX, UINT64_MAX};
+    unsigned after = 0, at_bound = 0, late = 0;
+    uint64_t first_late = 0;
+  };
+  auto state = std::make_shared<State>();
+  env.tb.on_before_edge([&env, state, write, id, data, list_lo, list_hi] {
+    State& s = *state;
+    Top* t = env.top();
+    const uint64_t now = env.tb.cycle();
+    const bool r_fire = t->m_axi_rvalid_i && t->m_axi_rready_o;
+    uint64_t entry = UINT64_MAX;
+    if (r_fire && t->m_axi_rid_i == kEntryReadId && !s.entries.empty()) {
+      entry = s.entries.front();
+      s.entries.pop_front();
+    }
+    if (s.failed == UINT64_MAX) {
+      const bool on_data = write ? t->m_axi_bvalid_i && t->m_axi_bready_o && t->m_axi_bid_i == id &&
+                                       t->m_axi_bresp_i != RESP_OKAY
+                                 : r_fire && t->m_axi_rid_i == id && t->m_axi_rresp_i != RESP_OKAY;
+      const bool on_list = entry >= list_lo && entry < list_hi && t->m_axi_rresp_i != RESP_OKAY;
+      if (on_data || on_list) s.failed = now;
+    }
+
+    const bool valid[2] = {bool(t->m_axi_arvalid_o), bool(t->m_axi_awvalid_o)};
+    const bool ready[2] = {bool(t->m_axi_arready_i), bool(t->m_axi_awready_i)};
+    const unsigned ids[2] = {unsigned(t->m_axi_arid_o), unsigned(t->m_axi_awid_o)};
+    const uint64_t lo[2] = {uint64_t(t->m_axi_araddr_o), uint64_t(t->m_axi_awaddr_o)};
+    const uint64_t hi[2] = {lo[0] + 16 * (uint64_t(t->m_axi_arlen_o) + 1), lo[1] + 16 * (uint64_t(t->m_axi_awlen_o) + 1)};
+    for (unsigned c = 0; c < 2; c++) {
+      bool owned = c == 0 && ids[c] == kEntryReadId && lo[c] >= list_lo && lo[c] < list_hi;
+      if (ids[c] == id && (c == 1) == write)
+        for (auto& piece : data) owned = owned || (lo[c] < piece.first + piece.second && piece.first < hi[c]);
+      if (s.failed != UINT64_MAX && valid[c] && !s.pending[c] && owned && now > s.failed) {
+        s.after++;
+        if (now == s.failed + kStopCycles) s.at_bound++;
+        if (now > s.failed + kStopCycles && now != s.behind[c] && s.late++ == 0) s.first_late = now - s.failed;
+      }
+      if (s.failed != UINT64_MAX && now == s.failed + kStopCycles && valid[c] && s.backed[c]) s.held[c] = true;
+      if (s.held[c] && valid[c] && ready[c]) {
+        s.behind[c] = now + 1;
+        s.held[c] = false;
+      }
+      s.pending[c] = valid[c] && !ready[c];
+      s.backed[c] = valid[c] && (!ready[c] || s.backed[c]);
+    }
+    if (valid[0] && ready[0] && ids[0] == kEntryReadId) s.entries.push_back(lo[0]);
+  });
+  return [state, what] {
+    const State& s = *state;
+    check(s.failed != UINT64_MAX, "%s: no failing response seen", what.c_str());
+    check(s.late == 0, "%s: %u addresses of the failed transfer first presented beyond the bound, the first %llu cycles "
+          "after the failing response", what.c_str(), s.late, (unsigned long long)s.first_late);
+    note("%s: %u addresses after the failing response, %u at the bound", what.c_str(), s.after, s.at_bound);
+  };
+}
+
+}  // namespace pcp
 
 namespace {
 
@@ -20,6 +101,10 @@ struct Placed {
   uint16_t index = 0;
   uint64_t fault_address = 0;
   uint32_t read_ids = 0;
+  // the failing transfer: its ID, its pieces and its list entries
+  unsigned data_id = 0;
+  Pieces source;
+  uint64_t list_lo = 0, list_hi = 0;
   Pieces output;
   Pieces comb;
   std::vector<uint8_t> comb_before;
@@ -73,6 +158,8 @@ Placed encode_job_of(DataEnv& env, Client client) {
   const bool on_mask = client == Client::encode_mask;
   placed.fault_address = (on_mask ? d.mask_addr : d.in_addr) + kFaultOffset;
   placed.read_ids = 1u << (on_mask ? 4 : 5);
+  placed.data_id = on_mask ? 4 : 5;
+  placed.source = {on_mask ? std::make_pair(d.mask_addr, mask.size()) : std::make_pair(d.in_addr, payload.size())};
   placed.index = env.put(false, d, e);
   return placed;
 }
@@ -90,10 +177,11 @@ Placed decode_job_of(DataEnv& env, Client client) {
   const std::vector<uint8_t> codeword = encode_codeword(random_bits(size_t(k), env.rng), frozen);
   const std::vector<int8_t> llrs = noiseless(codeword, env.rng, 40);
   const std::vector<uint8_t> input(llrs.begin(), llrs.end());
-  d.mask_addr = env.place(mask, mask.size(), false, 1);
-  d.in_addr = env.place(input, input.size(), client == Client::input_list, 8);
-
   Placed placed;
+  d.mask_addr = env.place(mask, mask.size(), false, 1);
+  Pieces input_pieces;
+  d.in_addr = env.place(input, input.size(), client == Client::input_list, 8, &input_pieces);
+
   std::vector<uint8_t> stored;
   if (client == Client::combining) {
     stored.resize(size_t(1) << n);
@@ -111,19 +199,29 @@ Placed decode_job_of(DataEnv& env, Client client) {
     case Client::decode_mask:
       placed.fault_address = d.mask_addr + kFaultOffset;
       placed.read_ids = 1u << 1;
+      placed.data_id = 1;
+      placed.source = {{d.mask_addr, mask.size()}};
       break;
     case Client::combining:
       placed.fault_address = d.comb_addr + kFaultOffset;
       placed.read_ids = 1u << 3;
+      placed.data_id = 3;
+      placed.source = placed.comb;
       break;
     case Client::input_list:
       // the second entry, read as soon as the first has arrived; the LLR bursts belong to the same transfer
       placed.fault_address = d.in_addr + kSgBytes;
       placed.read_ids = 1u << 7 | 1u << 2;
+      placed.data_id = 2;
+      placed.source = input_pieces;
+      placed.list_lo = d.in_addr;
+      placed.list_hi = d.in_addr + kSgBytes * input_pieces.size();
       break;
     default:
       placed.fault_address = d.in_addr + kFaultOffset;
       placed.read_ids = 1u << 2;
+      placed.data_id = 2;
+      placed.source = input_pieces;
   }
   placed.index = env.put(true, d, e);
   return placed;
@@ -154,6 +252,8 @@ void error_then_late_abort(Client client, const char* what) {
   const int fault = env.mem.add_error(job.fault_address, 16, RESP_SLVERR, true, false);
   watch.read_ids = job.read_ids;
   watch.armed = true;
+  const std::function<void()> check_stop =
+      watch_stop(env, false, job.data_id, job.source, job.list_lo, job.list_hi, std::string(what) + ", failed transfer");
   env.doorbell(decode);
   env.tb.wait_until([&] { return watch.drained(env); }, 400000, "the failed transfer to drain");
 
@@ -184,6 +284,7 @@ void error_then_late_abort(Client client, const char* what) {
     if (access.write && access.id != kRecordId && (touches(access, job.output) || touches(access, job.comb))) ++writes;
   }
   PCP_CHECK_EQ(late, 0, "read bursts of the failed transfer's clients after it drained");
+  check_stop();
   PCP_CHECK_EQ(writes, 0, "write bursts into the failed job's buffers");
   bool guards = true;
   for (auto& piece : job.output)

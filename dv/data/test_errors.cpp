@@ -1,6 +1,17 @@
+#include <functional>
+
 #include "data_env.h"
 
 using namespace pcp;
+
+namespace pcp {
+
+// the specification's bound on the addresses of a failed transfer, checked beside the error timing
+// tests
+std::function<void()> watch_stop(DataEnv& env, bool write, unsigned id, const std::vector<std::pair<uint64_t, size_t>>& data,
+                                 uint64_t list_lo, uint64_t list_hi, const std::string& what);
+
+}  // namespace pcp
 
 namespace {
 
@@ -67,9 +78,19 @@ PCP_TEST(stage_errors) {
     const uint64_t big_mask_addr = env.last_mask_addr;
     Expect& expect = env.dec_expect.back();
     int handle = -1;
-    if (stage == Stage::compile) handle = env.mem.add_error(env.last_mask_addr, 4096, RESP_SLVERR, true, false);
-    if (stage == Stage::load) handle = env.mem.add_error(env.last_in_addr + 9000, 16, RESP_DECERR, true, false);
-    if (stage == Stage::write_back) handle = env.mem.add_error(env.last_out_addr + 100, 1, RESP_SLVERR, false, true);
+    std::function<void()> check_stop;
+    if (stage == Stage::compile) {
+      handle = env.mem.add_error(env.last_mask_addr, 4096, RESP_SLVERR, true, false);
+      check_stop = watch_stop(env, false, 1, {{env.last_mask_addr, 4096}}, 0, 0, what + ", mask read");
+    }
+    if (stage == Stage::load) {
+      handle = env.mem.add_error(env.last_in_addr + 9000, 16, RESP_DECERR, true, false);
+      check_stop = watch_stop(env, false, 2, {{env.last_in_addr, big_desc.e}}, 0, 0, what + ", LLR read");
+    }
+    if (stage == Stage::write_back) {
+      handle = env.mem.add_error(env.last_out_addr + 100, 1, RESP_SLVERR, false, true);
+      check_stop = watch_stop(env, true, 2, env.last_out_pieces, 0, 0, what + ", result write");
+    }
     if (!aborted) {
       expect.record.status = ST_DMA_ERROR;
       expect.record.flags = 0;
@@ -95,6 +116,7 @@ PCP_TEST(stage_errors) {
     }
     env.finish(4000000);
     if (handle >= 0) env.mem.remove_error(handle);
+    if (check_stop) check_stop();
 
     // the compile that failed left no profile behind, so the next job of that profile compiles again
     if (stage == Stage::load) {
