@@ -218,7 +218,7 @@ Model self-test
        validation table, CHASE_P ignored at T = 0, Chase fields in an encode
        descriptor, Chase at L = 1 in a build without lists, the CHASE byte
        through the record packing and ``record_from_image`` with the
-       reserved bytes 0x14 to 0x1F, ``failed_record`` with and without
+       CRC_PASS at 0x14 and the reserved bytes 0x18 to 0x1F, ``failed_record`` with and without
        attempts
    * - chase jobs
      - frames of (1024, 512) with CRC-11 found by a seed search inside the
