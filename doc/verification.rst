@@ -763,6 +763,20 @@ backpressure on every channel, and reordering and interleaving across IDs.
        T = 6 with P = 64 and T equal to E; then T = 7, C = 0, P above 2^T,
        T above E and Chase bits in encode descriptors, each INVALID with no
        access but the descriptor read and the record write (DR-30)
+   * - ``packed_frames_byte``
+     - junk of 0x03, 0x1F and 0xFF in descriptor byte 0x0D of L = 1, list,
+       adaptive, Chase, combining, ``OUT_CODEWORD``, scatter-list and encode
+       jobs, first with PACK_EN clear, where each must equal the model's
+       result of a clean descriptor, then with PACK_EN set (DR-42)
+   * - ``packed_one_frame``
+     - the same job kinds with PACK_EN clear and set and ``FRAMES`` of 0,
+       records, outputs and combining buffers compared with each other and
+       with the model
+   * - ``packed_validation``
+     - 34 descriptors with PACK_EN set, each packed check alone and several
+       together, INVALID before UNSUPPORTED, jobs of more than one frame
+       UNSUPPORTED while CAP bits 19 and 20 are clear, and no access but the
+       descriptor read and the record write; also on the layout build
    * - ``chase_abort_each_pattern``
      - (256, 136) jobs whose eight (L = 1) or six (L = 4) patterns all fail,
        aborted at about five points per attempt from the last LLR beat to the
