@@ -1661,8 +1661,13 @@ behind a combining write burst occur.
 
 The run times below are those of ``make formal`` in a clean-clone run of
 ``.ci/run`` on 8 cores while other jobs shared the machine. Those of the
-``dma_wr`` and ``dma`` tasks are from a run of ``make formal`` with two jobs,
-on 8 cores that carried a load of about 14.
+``dma_wr`` and ``dma`` bounded proofs are from a run of ``make formal`` with
+two jobs, on 8 cores that carried a load of about 14. The two cover runs are
+reached with btormc, and their times are the CPU times of single runs on
+8 cores that carried a load of about 30, where smtbmc with yices took 128 s
+and 107 s back to back. The list tasks build their model without the two
+check passes of prep, which leave the netlist unchanged and took 49 s of the
+130 s of CPU time of the list manager's front end.
 
 .. list-table::
    :header-rows: 1
@@ -1697,17 +1702,17 @@ on 8 cores that carried a load of about 14.
      - bounded, 17
      - 128 s
    * - ``dma_wr`` cover
-     - smtbmc with yices
+     - btormc
      - 20
-     - 124 s
+     - 71 s
    * - ``dma`` bmc
      - ABC bmc3
      - bounded, 19
      - 70 s
    * - ``dma`` cover
-     - smtbmc with yices
+     - btormc
      - 24
-     - 120 s
+     - 67 s
 
 Coverage
 ~~~~~~~~
