@@ -115,7 +115,7 @@ ci:
 
 check-tools:
 	@missing=0; \
-	for tool in verilator verible-verilog-format slang sby yosys yosys-abc yices-smt2 $(SIM_TOOLS) $(SYNTH_TOOLS); do \
+	for tool in verilator verible-verilog-format slang sby yosys yosys-abc yices-smt2 bitwuzla btormc $(SIM_TOOLS) $(SYNTH_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; missing=1; }; \
 	done; \
 	exit $$missing

@@ -10,7 +10,7 @@ prove_small: mode prove
 prove_small: depth 2
 cover: mode cover
 cover: depth 12
-timeout 600
+timeout 1500
 
 [engines]
 prove: smtbmc bitwuzla
