@@ -27,6 +27,75 @@ constexpr uint64_t kWritebackStart = 64;
 
 using Pair = std::pair<uint8_t, uint8_t>;
 
+// A job aimed at a list phase has the decoder to itself, and its first step is taken to issue this
+// many cycles after its last LLR beat at the port. The figure is the testbench's, taken from
+// aborted records, whose CYCLES came 14 to 16 short of their abort's distance from the last beat.
+constexpr uint64_t kDecodeStart = 16;
+
+// a forking leaf's list phase, in decode cycles from the attempt's first step
+struct ListPhase {
+  uint64_t start = 0;
+  unsigned steps = 0, cand = 0, copy = 0;
+  uint64_t step_at(unsigned t) const { return start + RES_LAT + uint64_t(t) * cand; }
+  uint64_t copy_at() const { return step_at(steps); }
+  uint64_t end() const { return copy_at() + copy; }
+};
+
+// The list charges of the decoder specification, walked over the model's compiled records so that
+// each list phase gets its place in the attempt. The total must equal the model's bound.
+class PhaseWalk {
+ public:
+  PhaseWalk(const std::vector<uint8_t>& records, int lanes, int list_size)
+      : records_(records), lanes_(uint64_t(lanes)), list_size_(list_size) {}
+
+  std::vector<ListPhase> phases;
+  uint64_t cycles = 0;
+
+  bool run(int n) {
+    node(size_t(1) << n, -1);
+    return next_ == records_.size();
+  }
+
+ private:
+  const std::vector<uint8_t>& records_;
+  uint64_t lanes_;
+  int list_size_;
+  size_t next_ = 0;
+  uint64_t active_ = 1;
+
+  void node(size_t length, int forced) {
+    if (forced < 0 && next_ >= records_.size()) return;
+    const uint8_t kind = forced >= 0 ? uint8_t(forced) : records_[next_++];
+    const uint64_t wide = (length + 2 * lanes_ - 1) / (2 * lanes_);
+    const uint64_t half = (length / 2 + lanes_ - 1) / lanes_;
+    switch (kind) {
+      case REC_INTERNAL:
+      case REC_REPSPC:
+        cycles += active_ * half;
+        node(length / 2, kind == REC_REPSPC ? REC_REP : -1);
+        cycles += active_ * half;
+        node(length / 2, kind == REC_REPSPC ? REC_SPC : -1);
+        return;
+      case REC_RATE0:
+        cycles += active_ * wide;
+        return;
+      default:
+        break;
+    }
+
+    // forking leaves: the node step of every path, then the list phase
+    cycles += kind == REC_LEAF_IF ? active_ : active_ * wide;
+    ListPhase phase;
+    phase.start = cycles;
+    phase.steps = unsigned(list_steps(kind, int(length), list_size_));
+    phase.cand = unsigned(cand_cycles(list_size_));
+    phase.copy = unsigned(copy_cycles(list_size_));
+    phases.push_back(phase);
+    cycles = phase.end();
+    for (unsigned t = 0; t < phase.steps; ++t) active_ = std::min<uint64_t>(uint64_t(list_size_), 2 * active_);
+  }
+};
+
 inline WideKind wide_kind(const Job& job) {
   if (chase_t(job.desc) > 0) return wide_chase;
   return job.mode == Mode::adaptive ? wide_adaptive : wide_list;
@@ -408,7 +477,10 @@ class TrafficChecks : public Stimulus {
     if (!job.decode || c.status != ST_OK) return;
     if (job.mode != Mode::adaptive) ++counts.list_ok[__builtin_ctz(job.desc.list_size)];
     if (job.mode == Mode::adaptive) ++counts.adaptive_ok;
-    if (job.mode == Mode::adaptive && job.regular_attempts == 2 && c.attempts >= 2) ++counts.retries;
+    if (job.mode == Mode::adaptive && job.regular_attempts == 2 && c.attempts >= 2) {
+      ++counts.retries;
+      ++counts.lmax_retries[__builtin_ctz(job.desc.list_size)];
+    }
     if (chase_t(job.desc) > 0) {
       ++counts.chase[job.mode == Mode::single ? 0 : job.mode == Mode::list ? 1 : 2];
       counts.chase_ran += (c.chase & PCP_CPL_CHASE_RAN) ? 1 : 0;
@@ -429,6 +501,7 @@ class TrafficChecks : public Stimulus {
     wide.cycles += c.cycles;
     wide.retries += job.mode == Mode::adaptive && job.regular_attempts == 2 && c.attempts >= 2 ? 1 : 0;
     wide.chase_ran += (c.chase & PCP_CPL_CHASE_RAN) ? 1 : 0;
+    wide.biased_passed += job.biased && (c.chase & PCP_CPL_CHASE_PASSED) ? 1 : 0;
   }
 
   // record checks beyond the model
@@ -458,6 +531,12 @@ class TrafficChecks : public Stimulus {
       tally(job, c);
       tally_wide(job, c);
       if (job.pattern_edge) settle_pattern_abort(job, c);
+      if (job.phase_part >= 0) settle_phase_abort(job, c);
+      if (job.late) {
+        check(c.status == ST_OK, "decode tag %08x: %s after an abort written once its result's write request was"
+              " raised", c.tag, status_name(c.status).c_str());
+        counts.late_ok += c.status == ST_OK ? 1 : 0;
+      }
 
       // a job without COMBINE that is aborted before its write-back begins ends ABORTED
       if (c.status == ST_OK && job.decode && job.comb < 0 && !job.either_edges.empty()) {
@@ -608,6 +687,33 @@ class TrafficChecks : public Stimulus {
          " pattern bounds %llu, first result burst %llu: %s", job.tag, (unsigned long long)edge,
          (unsigned long long)job.loaded, c.cycles, (unsigned long long)patterns, (unsigned long long)written,
          started && running ? "inside the patterns" : "not shown inside the patterns");
+  }
+
+  // An abort aimed at a list phase reaches the core no later than kAbortReach cycles after its
+  // write, the decode starts after the last LLR beat, and an aborted job leaves the core within 16
+  // cycles of its abort, so CYCLES cannot pass the write by more than those allowances. The record
+  // places the abort in the aimed phase when the decode reached the aimed window and stopped within
+  // 16 cycles of the window's end.
+  void settle_phase_abort(const Job& job, const Completion& c) {
+    static const char* parts[] = {"candidate step", "row copy"};
+    const uint64_t latest = job.phase_edge + kAbortReach + 16 - (job.loaded + 1);
+    bool shown = false;
+    if (c.status == ST_ABORTED) {
+      check(c.chase == 0 && c.flags == 0, "decode tag %08x: ABORTED in its first attempt with CHASE %02x FLAGS %x",
+            c.tag, c.chase, c.flags);
+      check(c.cycles <= latest,
+            "decode tag %08x: ABORTED with CYCLES %u, more than %llu after its last LLR beat at %llu and the abort"
+            " at %llu", c.tag, c.cycles, (unsigned long long)latest, (unsigned long long)job.loaded,
+            (unsigned long long)job.phase_edge);
+      shown = c.cycles >= job.window_lo && c.cycles <= job.window_hi + 16 && c.attempts == 1 &&
+              c.list_used == job.desc.list_size;
+    }
+    counts.phase_shown[job.phase_part] += shown ? 1 : 0;
+    note("decode tag %08x at L = %u: abort aimed at the %s of decode cycles %llu to %llu, written %llu cycles after"
+         " the last LLR beat: %s, ATTEMPTS %u, CYCLES %u%s", c.tag, job.desc.list_size, parts[job.phase_part],
+         (unsigned long long)job.window_lo, (unsigned long long)job.window_hi,
+         (unsigned long long)(job.phase_edge - job.loaded), status_name(c.status).c_str(), c.attempts, c.cycles,
+         shown ? ", inside the phase" : "");
   }
 
   Expect* expect_of(const Job& job) {

@@ -17,9 +17,12 @@ inline bool overlaps(uint64_t lo, uint64_t hi, const Pieces& pieces) {
 enum class Mode { single, list, adaptive };
 
 // what a decode job's Chase fields and frame aim at: any outcome, a pattern that passes, a long run
-// of patterns for an abort to land in, a frame without Chase that fails at L = 1, or a frame that
-// fails every regular attempt so that the patterns run
-enum class Aim { any, pass, patterns, retry, fail };
+// of patterns for an abort to land in, a frame without Chase that fails at L = 1, a frame that
+// fails every regular attempt so that the patterns run, or a list phase for an abort to land in
+enum class Aim { any, pass, patterns, retry, fail, phase };
+
+// parts of a list phase that an abort is aimed at
+enum PhasePart { phase_step, phase_copy, phase_parts };
 
 // buffers that an injected error response can hit
 enum class Fault {
@@ -113,6 +116,13 @@ struct Job {
   uint64_t pattern_edge = 0;
   uint64_t loaded = 0;
 
+  // an abort aimed at a candidate step or row copy, with the decode cycles of that window, and an
+  // abort written after the result's write request was raised
+  int phase_part = -1;
+  uint64_t phase_edge = 0;
+  uint64_t window_lo = 0, window_hi = 0;
+  bool late = false;
+
   // the write-back's walk of the combining list fails on one entry, found by its second read
   ListBreak list_break = ListBreak::response;
   unsigned break_resp = 2;
@@ -166,11 +176,13 @@ inline const char* wide_name(int kind) {
 }
 
 // Jobs of one list size: valid jobs queued and OK by kind, adaptive retries, Chase patterns run and
-// decode cycles in OK jobs, records ABORTED, jobs with an injected error and with COMBINE, and
-// descriptors that failed validation, on the list rule alone or with other fields.
+// decode cycles in OK jobs, records ABORTED, jobs with an injected error and with COMBINE,
+// descriptors that failed validation, on the list rule alone or with other fields, and Chase jobs
+// aimed at a passing pattern, with those OK on a passing pattern.
 struct Wide {
   unsigned queued[wide_kinds] = {}, ok[wide_kinds] = {};
   unsigned retries = 0, chase_ran = 0, aborted = 0, errored = 0, comb = 0, invalid = 0, rule = 0;
+  unsigned biased = 0, biased_passed = 0;
   uint64_t cycles = 0;
 };
 
@@ -181,7 +193,7 @@ struct Counts {
   unsigned list_breaks = 0, list_breaks_seen = 0, partial_writebacks = 0;
   unsigned aborted_seen = 0, either_aborted = 0, either_own = 0, flushes = 0, mask_changes = 0, lags = 0,
            cpl_full = 0;
-  unsigned list_ok[6] = {}, adaptive = 0, adaptive_ok = 0, retries = 0;
+  unsigned list_ok[6] = {}, adaptive = 0, adaptive_ok = 0, retries = 0, lmax_retries[6] = {};
   unsigned crc_failed = 0, noiseless_exact = 0, reencoded = 0;
   unsigned chase[3] = {0, 0, 0}, chase_ran = 0, chase_passed = 0, chase_aborted = 0;
   unsigned chase_biased = 0, chase_biased_pass = 0, pattern_aims[2] = {0, 0}, pattern_aborted = 0,
@@ -194,6 +206,11 @@ struct Counts {
   // jobs at L or Lmax of 16 and 32
   Wide wide[2];
   unsigned wide_added = 0;
+
+  // aborts aimed at list phases and those that the record places there, and aborts written after
+  // the result's write request
+  unsigned phase_aims[phase_parts] = {}, phase_shown[phase_parts] = {};
+  unsigned late_aims = 0, late_ok = 0;
 };
 
 // random codes, masks and frames of the traffic
@@ -213,7 +230,7 @@ class Stimulus {
     const unsigned roll = pick(0, 99);
     if (roll < 6) return 16;
     if (roll < 12) return 32;
-    return mode == Mode::adaptive ? 8 : 1u << pick(1, 3);
+    return 1u << pick(1, 3);
   }
 
   unsigned fit_list_size(unsigned list_size, unsigned n) {
@@ -370,7 +387,8 @@ class Stimulus {
   // Chase on a decode job with a CRC, with fewer patterns where attempts are long. A job aimed at
   // a passing pattern needs two patterns at least, and one aimed at the patterns takes all it may.
   void add_chase(Descriptor& d, unsigned list_size, Aim aim = Aim::any) {
-    if (d.crc_len == 0 || d.n_log2 > 13 || aim == Aim::retry || (aim == Aim::any && !chance(30))) return;
+    if (d.crc_len == 0 || d.n_log2 > 13 || aim == Aim::retry || aim == Aim::phase || (aim == Aim::any && !chance(30)))
+      return;
     const unsigned t = pick(aim == Aim::patterns ? std::min(3u, unsigned(d.e)) : 1, std::min(6u, unsigned(d.e)));
     const bool short_attempts = d.n_log2 <= 8 && list_size <= 2;
     const unsigned longest = list_size >= 16 ? (d.n_log2 <= 8 ? 8u : 2u) : d.n_log2 <= 11 ? 8u : 3u;
@@ -425,9 +443,10 @@ class Stimulus {
 
   // A frame that fails only where the ranking looks. T transmitted positions get magnitudes below
   // every other one, so they are q_0 to q_T-1 by the model's ranking, and the signs of the ranked
-  // positions that pattern j inverts are wrong. Pattern j therefore sees every sign right.
+  // positions that pattern j inverts are wrong. Pattern j therefore sees every sign right but for
+  // the given number of further errors.
   std::vector<uint8_t> chase_frame(unsigned n, unsigned e, bool puncture, const Descriptor& d,
-                                   const std::vector<uint8_t>& codeword, unsigned j) {
+                                   const std::vector<uint8_t>& codeword, unsigned j, unsigned errors = 0) {
     const unsigned length = 1u << n;
     const unsigned first = puncture ? length - e : 0;
     const unsigned t = unsigned(chase_t(d));
@@ -444,6 +463,13 @@ class Stimulus {
     for (unsigned b = 0; b < t; ++b) {
       const int magnitude = int(pick(unsigned(std::max(1, low - 3)), unsigned(low)));
       llrs[kept[b]] = int8_t(codeword[kept[b]] ? -magnitude : magnitude);
+    }
+
+    // wrong signs just above the ranked magnitudes, which a wide list corrects only with the ranked
+    // positions made certain
+    for (unsigned b = t; b < std::min<size_t>(t + errors, kept.size()); ++b) {
+      const int magnitude = low + 1 + int(pick(0, 1));
+      llrs[kept[b]] = int8_t(codeword[kept[b]] ? magnitude : -magnitude);
     }
 
     const std::vector<uint8_t> sent = transmitted(llrs, int(e), puncture);

@@ -25,6 +25,10 @@ class Traffic : public TrafficChecks {
   bool quiet = false;
   uint64_t last_edge = 0;
 
+  // cycles from an aimed abort's call to its write, and the last cycle with a result write request
+  uint64_t abort_lag = 8;
+  uint64_t result_request = 0;
+
   // irq_o monitor
   uint64_t last_b0 = 0, last_clear = 0;
   bool any_b0 = false;
@@ -43,6 +47,7 @@ class Traffic : public TrafficChecks {
         last_b0 = now;
         any_b0 = true;
       }
+      if (top->m_axi_awvalid_o && top->m_axi_awid_o == kResultWrite) result_request = now;
       if (top->m_axi_arvalid_o && top->m_axi_arready_i && top->m_axi_arid_o == kListRead && !list_breaks.empty())
         watch_list_read(top->m_axi_araddr_o, top->m_axi_arlen_o + 1u);
       if (top->m_axi_rvalid_i && top->m_axi_rready_o && top->m_axi_rresp_i != RESP_OKAY) {
@@ -255,6 +260,7 @@ class Traffic : public TrafficChecks {
     if (valid && !job.k_differs && d.list_size >= 16) {
       Wide& wide = counts.wide[d.list_size == 32 ? 1 : 0];
       ++wide.queued[wide_kind(job)];
+      wide.biased += job.biased ? 1 : 0;
       wide.errored += fault != Fault::none ? 1 : 0;
       wide.comb += buffer ? 1 : 0;
     }
@@ -318,7 +324,9 @@ class Traffic : public TrafficChecks {
   // Part of the Chase jobs take a frame aimed at a passing pattern. Its pattern passes once the
   // regular attempts fail, which the model tells with Chase off, so a few frames are tried and the
   // last one is kept. For a long run of patterns the aim is pattern 2^m - 1, the last one below P
-  // that inverts every ranked position it reaches.
+  // that inverts every ranked position it reaches. A list of 16 or 32 corrects the ranked errors
+  // alone, so there each trial adds one more error beside them, until the model finds the regular
+  // attempts failing and a pattern passing.
   std::vector<uint8_t> chase_input(Job& job, const Descriptor& d, const std::vector<uint8_t>& mask, unsigned n,
                                    unsigned e, bool puncture, const std::vector<uint8_t>& codeword,
                                    const std::vector<uint8_t>& stored, bool late) {
@@ -327,12 +335,14 @@ class Traffic : public TrafficChecks {
     while (top * 2 <= p) top *= 2;
     Descriptor plain = d;
     plain.flags &= uint16_t(~(PCP_FLAG_CHASE_T_MASK | PCP_FLAG_CHASE_P_MASK));
-    const unsigned trials = (d.list_size << n) >= 8192 ? 3 : 6;
+    const bool wide = d.list_size >= 16;
+    const unsigned trials = wide ? 8 : (d.list_size << n) >= 8192 ? 3 : 6;
     std::vector<uint8_t> input;
     for (unsigned trial = 0; trial < trials; ++trial) {
       const unsigned j = late || chance(50) ? top - 1 : pick(std::max(1u, p / 2), p - 1);
-      input = chase_frame(n, e, puncture, d, codeword, j);
-      if (!(decode_job(plain, 0, mask, input, stored, build_accepted()).record.flags & PCP_CPL_FLAG_CRC_OK)) break;
+      input = chase_frame(n, e, puncture, d, codeword, j, wide ? trial : 0);
+      if (decode_job(plain, 0, mask, input, stored, build_accepted()).record.flags & PCP_CPL_FLAG_CRC_OK) continue;
+      if (!wide || decode_job(d, 0, mask, input, stored, build_accepted()).passing_pattern >= 0) break;
     }
     job.biased = true;
     ++counts.chase_biased;
@@ -378,12 +388,12 @@ class Traffic : public TrafficChecks {
                        (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
                        (chance(25) || fault == Fault::input_list ? PCP_FLAG_IN_SG : 0) |
                        (chance(25) || fault == Fault::output_list ? PCP_FLAG_OUT_SG : 0));
-    Aim chase_aim = aim == Aim::any && chance(40) ? Aim::pass : aim;
+    Aim chase_aim = aim == Aim::any && (chance(40) || (list_size >= 16 && !wide_reached(4))) ? Aim::pass : aim;
     add_chase(d, list_size, chase_aim);
 
-    // At L of 16 and 32 the list corrects a frame aimed at a pattern, so those jobs take a noisy
-    // frame that fails the regular attempts instead.
-    if (chase_aim == Aim::pass && list_size >= 16) chase_aim = Aim::fail;
+    // At L of 16 and 32 part of the jobs aimed at a pattern take a noisy frame that fails the
+    // regular attempts instead, so that the patterns also run on frames that none of them repairs.
+    if (chase_aim == Aim::pass && list_size >= 16 && wide_reached(4) && chance(40)) chase_aim = Aim::fail;
 
     // a long run of patterns follows a frame aimed at a late pattern, or random bytes
     const std::vector<uint8_t> mask = pack_bits(code.frozen);
@@ -941,8 +951,10 @@ class Traffic : public TrafficChecks {
   }
 
   // Every stream completes a list job at L = 16 and one at L = 32, an adaptive job that retries at
-  // Lmax of 16 or 32, and a Chase job at L or Lmax of 16 or 32 that runs its patterns. The random
-  // draw reaches most of them, and each one still missing gets up to four jobs, one at a time.
+  // Lmax of 16 or 32, a Chase job at L or Lmax of 16 or 32 that runs its patterns and one whose
+  // frame was aimed at a passing pattern that passes, and an adaptive job that retries at each Lmax.
+  // The random draw reaches most of them, and each one still missing gets up to four jobs, one at a
+  // time.
   bool wide_reached(unsigned want) {
     switch (want) {
       case 0:
@@ -951,8 +963,12 @@ class Traffic : public TrafficChecks {
         return counts.list_ok[5] > 0;
       case 2:
         return counts.wide[0].retries + counts.wide[1].retries > 0;
-      default:
+      case 3:
         return counts.wide[0].chase_ran + counts.wide[1].chase_ran > 0;
+      case 4:
+        return counts.wide[0].biased_passed + counts.wide[1].biased_passed > 0;
+      default:
+        return counts.lmax_retries[want - 4] > 0;
     }
   }
 
@@ -960,12 +976,15 @@ class Traffic : public TrafficChecks {
     lag_until = 0;
     partial = 0;
     until_full = false;
-    for (unsigned want = 0; want < 4; ++want) {
+    for (unsigned want = 0; want < 10; ++want) {
       for (unsigned attempt = 0; attempt < 4 && !wide_reached(want); ++attempt) {
-        const unsigned list_size = want == 0 ? 16 : want == 1 ? 32 : 16u << pick(0, 1);
-        const Mode mode = want == 2 || (want == 3 && chance(50)) ? Mode::adaptive : Mode::list;
-        const Aim aim = want == 2 ? Aim::retry : want == 3 ? Aim::fail : Aim::any;
-        decode_job_random(false, Fault::none, int(mode), aim, list_size);
+        const unsigned list_size = want == 0   ? 16
+                                   : want == 1 ? 32
+                                   : want >= 5 ? 1u << (want - 4)
+                                               : 16u << pick(0, 1);
+        const bool adaptive = want == 2 || want >= 5 || (want >= 3 && chance(50));
+        const Aim aim = want == 2 || want >= 5 ? Aim::retry : want == 3 ? Aim::fail : want == 4 ? Aim::pass : Aim::any;
+        decode_job_random(false, Fault::none, int(adaptive ? Mode::adaptive : Mode::list), aim, list_size);
         ++counts.wide_added;
         const Job& job = jobs[order.back()];
         ring_both();
@@ -975,6 +994,133 @@ class Traffic : public TrafficChecks {
           service(32);
         }
       }
+    }
+  }
+
+  // the decode ring empties, so that the next job has the decoder to itself
+  void drain_decode(const char* what) {
+    const uint64_t end = env.tb.cycle() + 4000000;
+    lag_until = 0;
+    ring_both();
+    while (!env.dec_expect.empty()) {
+      if (env.tb.cycle() > end) fatal("decode jobs did not complete %s", what);
+      service(32);
+    }
+  }
+
+  // An abort aimed at a list phase of an L = 16 or 32 job without COMBINE that has the decoder to
+  // itself: a candidate step, or a row copy, that ends at least 32 cycles before the attempt does.
+  // The phases come from the model's records, and the abort is written at the window's decode
+  // cycle after the last LLR beat and kDecodeStart.
+  void abort_in_list_phase(PhasePart part) {
+    drain_decode("before an abort aimed at a list phase");
+    quiet = true;
+    decode_job_random(false, Fault::none, int(Mode::list), Aim::phase, 16u << pick(0, 1));
+    quiet = false;
+    ring_both();
+    Job& job = jobs[order.back()];
+    const Expect* e = expect_of(job);
+    if (job.fields_bad || !e || e->record.status != ST_OK || job.attempt_bounds.empty()) {
+      note("decode tag %08x: no list decode runs in the model, so no abort is aimed at a list phase", job.tag);
+      return;
+    }
+    const std::vector<uint8_t> records = compile_profile(job.frozen);
+    PhaseWalk walk(records, build().lanes, job.desc.list_size);
+    const bool walked = walk.run(job.desc.n_log2);
+    if (!check(walked && walk.cycles == job.attempt_bounds[0],
+               "decode tag %08x: the list charges over the compiled records give %llu cycles, the model's bound %llu",
+               job.tag, (unsigned long long)walk.cycles, (unsigned long long)job.attempt_bounds[0]))
+      return;
+    std::vector<std::pair<uint64_t, uint64_t>> windows;
+    for (const ListPhase& phase : walk.phases) {
+      if (part == phase_copy) windows.push_back({phase.copy_at(), phase.end() - 1});
+      for (unsigned t = 0; part == phase_step && t < phase.steps; ++t)
+        windows.push_back({phase.step_at(t), phase.step_at(t) + phase.cand - 1});
+    }
+    windows.erase(std::remove_if(windows.begin(), windows.end(),
+                                 [&](const std::pair<uint64_t, uint64_t>& w) { return w.second + 32 > walk.cycles; }),
+                  windows.end());
+    if (windows.empty()) {
+      note("decode tag %08x: no %s ends 32 cycles before the attempt's %llu", job.tag,
+           part == phase_copy ? "row copy" : "candidate step", (unsigned long long)walk.cycles);
+      return;
+    }
+    const auto window = windows[rng() % windows.size()];
+    const uint64_t offset = pick(unsigned(window.first), unsigned(window.second));
+
+    const uint64_t end = env.tb.cycle() + 4000000;
+    uint64_t loaded = UINT64_MAX;
+    while ((loaded = job_loaded(job)) == UINT64_MAX) {
+      if (env.tb.cycle() > end) fatal("decode tag %08x did not load its inputs", job.tag);
+      if (job.done) return;
+      env.tb.step(1);
+    }
+    const uint64_t at = loaded + kDecodeStart + offset;
+    if (env.tb.cycle() + abort_lag < at) env.tb.step(unsigned(at - abort_lag - env.tb.cycle()));
+    if (job.done) return;
+    const uint64_t called = env.tb.cycle();
+    env.axil.random_delays = false;
+    abort_index(true, job.index);
+    env.axil.random_delays = true;
+    abort_lag = last_edge - called;
+    job.loaded = loaded;
+    job.phase_part = part;
+    job.phase_edge = last_edge;
+    job.window_lo = window.first;
+    job.window_hi = window.second;
+    ++counts.phase_aims[part];
+  }
+
+  // An abort written while the job's result write request waits at the port, every AW being held,
+  // so its write-back has begun and it must end OK. Its OK record is then timed against the abort.
+  void abort_late() {
+    drain_decode("before a late abort");
+    quiet = true;
+    decode_job_random(false, Fault::none, int(accepted_mode()));
+    quiet = false;
+    ring_both();
+    Job& job = jobs[order.back()];
+    const Expect* e = expect_of(job);
+    if (job.fields_bad || !e || e->record.status != ST_OK) {
+      note("decode tag %08x: not OK in the model, so no late abort is aimed at it", job.tag);
+      return;
+    }
+    const uint64_t end = env.tb.cycle() + 4000000;
+    while (job_loaded(job) == UINT64_MAX) {
+      if (env.tb.cycle() > end) fatal("decode tag %08x did not load its inputs", job.tag);
+      if (job.done) return;
+      service(pick(1, 8));
+    }
+    AxiMemConfig& config = env.mem.config();
+    const unsigned aw_ready = config.aw_ready_pct;
+    const uint64_t since = env.tb.cycle();
+    config.aw_ready_pct = 0;
+    while (result_request < since && env.tb.cycle() < end) env.tb.step(1);
+    const uint64_t requested = result_request;
+    if (requested >= since) {
+      env.tb.step(pick(0, 20));
+      abort_index(true, job.index);
+      job.late = true;
+      ++counts.late_aims;
+      note("decode tag %08x: abort at cycle %llu, after its result write request at %llu", job.tag,
+           (unsigned long long)last_edge, (unsigned long long)requested);
+    }
+    config.aw_ready_pct = aw_ready;
+  }
+
+  // aimed aborts that take the place of the draws in their slots, each tried once more while it
+  // has not reached its outcome
+  bool aim_reached(unsigned aim) {
+    return aim < phase_parts ? counts.phase_shown[aim] > 0 : counts.late_ok > 0 && counts.either_timed > 0;
+  }
+
+  void aimed_abort(unsigned aim) {
+    for (unsigned attempt = 0; attempt < 2 && !aim_reached(aim); ++attempt) {
+      if (aim < phase_parts)
+        abort_in_list_phase(PhasePart(aim));
+      else
+        abort_late();
+      drain_decode("after an aimed abort");
     }
   }
 
@@ -1389,6 +1535,15 @@ class Traffic : public TrafficChecks {
         note_rings();
       }
 
+      // the aims at list phases and the late aim replace three draws after each run of pattern aims
+      unsigned aim = phase_parts + 1;
+      for (unsigned base : {variant.jobs / 6, variant.jobs * 5 / 6})
+        if (n > base && n <= base + phase_parts + 1) aim = n - base - 1;
+      if (aim <= phase_parts && (aim == phase_parts || build_accepted().list_en)) {
+        aimed_abort(aim);
+        continue;
+      }
+
       const unsigned roll = pick(0, 99);
       if (roll < 2)
         encode_burst();
@@ -1464,6 +1619,15 @@ class Traffic : public TrafficChecks {
       check(counts.adaptive_ok > 0 && counts.retries > 0, "no adaptive job completed OK after a retry");
       check(wide_reached(2), "no adaptive job completed OK after a retry at Lmax of 16 or 32");
       check(wide_reached(3), "no Chase job at L or Lmax of 16 or 32 completed OK after running patterns");
+      check(wide_reached(4), "no Chase job at L or Lmax of 16 or 32 aimed at a passing pattern passed on one");
+      for (unsigned log2 = 1; log2 <= 5; ++log2)
+        check(counts.lmax_retries[log2] > 0, "no adaptive job at Lmax = %u completed OK after a retry", 1u << log2);
+      check(counts.phase_shown[phase_step] > 0,
+            "no abort aimed at a candidate step of an L = 16 or 32 job was shown there by its record (%u aimed)",
+            counts.phase_aims[phase_step]);
+      check(counts.phase_shown[phase_copy] > 0,
+            "no abort aimed at a row copy of an L = 16 or 32 job was shown there by its record (%u aimed)",
+            counts.phase_aims[phase_copy]);
       check(counts.chase[1] > 0 && counts.chase[2] > 0, "no Chase job completed OK at L above 1 and in adaptive mode");
     }
     check(counts.chase[0] > 0, "no Chase job at L = 1 completed OK");
@@ -1477,6 +1641,9 @@ class Traffic : public TrafficChecks {
       check(counts.list_breaks_seen > 0, "no combining list failed on the write-back's walk");
     }
     check(counts.faulted_aborts > 0, "no abort was aimed at a job with an injected error");
+    check(counts.late_ok > 0 && counts.either_timed > 0,
+          "no OK job was checked against an abort written after its last input beat (%u late aims, %u OK, %u timed)",
+          counts.late_aims, counts.late_ok, counts.either_timed);
     std::printf("random traffic seed %llx: %u decode (L=1 OK %u, list OK %u/%u/%u/%u/%u at L=2/4/8/16/32, adaptive"
                 " OK %u with %u retries, %u CRC failures), %u encode, %u combining (%u waited for an earlier record,"
                 " %u written, %u undefined, %u untouched, %u buffer starts, longest run %u), %u INVALID, %u"
@@ -1501,7 +1668,14 @@ class Traffic : public TrafficChecks {
                   wide.ok[wide_list], wide.ok[wide_adaptive], wide.ok[wide_chase], wide.retries, wide.chase_ran,
                   (unsigned long long)wide.cycles, wide.aborted, wide.errored, wide.comb, wide.invalid, wide.rule);
     }
-    std::printf("  %u jobs at L of 16 or 32 added for reach\n", counts.wide_added);
+    std::printf("  adaptive jobs OK after a retry at Lmax = 2/4/8/16/32: %u/%u/%u/%u/%u; Chase jobs at L or Lmax of"
+                " 16 and 32 aimed at a passing pattern %u/%u, passed on one %u/%u; aborts aimed at a candidate step"
+                " %u and a row copy %u, shown there %u and %u; late aborts %u, OK %u; %u jobs added for reach\n",
+                counts.lmax_retries[1], counts.lmax_retries[2], counts.lmax_retries[3], counts.lmax_retries[4],
+                counts.lmax_retries[5], counts.wide[0].biased, counts.wide[1].biased, counts.wide[0].biased_passed,
+                counts.wide[1].biased_passed, counts.phase_aims[phase_step], counts.phase_aims[phase_copy],
+                counts.phase_shown[phase_step], counts.phase_shown[phase_copy], counts.late_aims, counts.late_ok,
+                counts.wide_added);
     std::string fault_line;
     for (int kind = 1; kind < int(Fault::kinds); ++kind)
       fault_line += " " + std::string(fault_name(Fault(kind))) + " " + std::to_string(counts.faults[kind]) + ",";
