@@ -1108,8 +1108,7 @@ class Traffic : public TrafficChecks {
     config.aw_ready_pct = aw_ready;
   }
 
-  // aimed aborts that take the place of the draws in their slots, each tried once more while it
-  // has not reached its outcome
+  // an aimed abort in place of a draw, tried once more while it has not reached its outcome
   bool aim_reached(unsigned aim) {
     return aim < phase_parts ? counts.phase_shown[aim] > 0 : counts.late_ok > 0 && counts.either_timed > 0;
   }
@@ -1535,11 +1534,12 @@ class Traffic : public TrafficChecks {
         note_rings();
       }
 
-      // the aims at list phases and the late aim replace three draws after each run of pattern aims
+      // the aims at list phases and the late aim replace the three draws after each run of pattern
+      // aims, the second time only where the first fell short
       unsigned aim = phase_parts + 1;
       for (unsigned base : {variant.jobs / 6, variant.jobs * 5 / 6})
         if (n > base && n <= base + phase_parts + 1) aim = n - base - 1;
-      if (aim <= phase_parts && (aim == phase_parts || build_accepted().list_en)) {
+      if (aim <= phase_parts && (aim == phase_parts || build_accepted().list_en) && !aim_reached(aim)) {
         aimed_abort(aim);
         continue;
       }
