@@ -985,8 +985,8 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
    * - stimulus
      - content
    * - decode
-     - L = 1 at any N, L = 2 to 32 and adaptive jobs with Lmax of 8, 16 and
-       32 at N up to 4,096 with L·N within N_MAX (about 6 % of list draws at
+     - L = 1 at any N, L = 2 to 32 and adaptive jobs with Lmax of 2 to 32
+       at N up to 4,096 with L·N within N_MAX (about 6 % of list draws at
        each of L = 16 and 32, most of them at N = 32 to 256), random K, E by shortening or
        puncturing, CRC lengths 0 to 24 with random polynomials, reliability,
        shuffled and periodic masks, profile IDs reused with flushes; Chase on
@@ -1106,15 +1106,56 @@ starts after the last input beat, and an attempt takes at least its bound),
 and the 64 cycles allowed from a combining job's last read beat to its
 write-back are the testbench's figure.
 
-Adaptive retries and Chase jobs at L = 16 and 32 run on noisy frames that
-the model confirms fail their regular attempts, because a frame aimed at a
-pattern is corrected by so wide a list. Descriptors with L = 16 or 32 past
-the list rule complete INVALID. A stream of the default or nocombine build
-fails when it has no OK list job at L = 16 or at L = 32, no OK adaptive
-retry at Lmax 16 or 32, or no OK Chase job at L = 16 or 32 that ran
-patterns. A missing kind is topped up with up to four forced jobs late in
-the stream before that check, so the check shows that each kind completes,
-not the share that the draws give it.
+A list of 16 or 32 corrects the ranked errors of such a frame alone, so at
+those sizes the frame also carries wrong signs just above the ranked
+magnitudes, one more on each of up to eight trials, until the model finds
+the regular attempts failing and a pattern passing. Until a stream has had
+such a job pass on its pattern, every decode job without ``COMBINE`` drawn
+at L or Lmax of 16 or 32 with a CRC is aimed at a passing pattern. After that, 40 % of these aims
+take a noisy frame that the model confirms fails the regular attempts
+instead. Adaptive retries run on noisy frames that fail at L = 1.
+Descriptors with L = 16 or 32 past the list rule complete INVALID. A stream
+of the default or nocombine build fails when it has no OK list job at
+L = 16 or at L = 32, no OK adaptive job that retried at each Lmax of 2, 4,
+8, 16 and 32, no OK Chase job at L = 16 or 32 that ran patterns, or none
+there whose frame was aimed at a pattern and passed on one. A missing kind
+is topped up with up to four forced jobs late in the stream before that
+check, so the check shows that each kind completes, not the share that the
+draws give it.
+
+Aborts are also aimed at the list phases of L = 16 and 32 jobs. The three
+draws after the first run of aborts aimed at patterns are replaced by aimed
+jobs, each of which runs alone on a drained decode ring. The first two are
+list jobs at L = 16 or 32 without ``COMBINE``, one aimed at a candidate step and
+one at a row copy. The testbench walks the decoder specification's list
+charges over the model's compiled records, which places every candidate
+step and copy in decode cycles from the attempt's first step, and the walk
+must total the model's bound. A step or copy that ends at least 32 cycles
+before the attempt does is drawn, and the abort is written at its decode
+cycle after the last LLR beat plus 16 cycles. These 16 cycles are the
+testbench's figure. The aborted records of the first runs reported CYCLES
+14 to 16 below the abort's distance from the last LLR beat. The job must end
+ABORTED, since an OK record fails the timing check below. Its record must
+carry CHASE and FLAGS of 0, and its CYCLES must not pass the abort's
+distance from the last LLR beat by more than 19: 4 cycles for the abort to
+reach the core and the 16 in which the specification lets an aborted job
+leave it, less the cycle in which the last beat arrives. The abort
+counts as shown in its window when the record reports LIST_USED of L,
+ATTEMPTS of 1 and CYCLES from the window's first cycle to 16 cycles past its
+last. This is as fine as the record can place it, so an abort shown in a
+row copy may have reached the core in the candidate step before it.
+
+The third aimed job is a decode job without ``COMBINE`` at any L. Once its
+last LLR beat has arrived, the memory holds every AW. When the job's result
+write request appears at the port, its write-back has begun, and an abort
+written 0 to 20 cycles later must leave it OK. As for every OK job without
+``COMBINE`` that an abort reached after its inputs had arrived, the abort
+must then have been written no earlier than 4 cycles before the last LLR
+beat plus the record's CYCLES. An aim that falls short is tried once more
+in its slot, and again in place of a draw after the last run of aborts
+aimed at patterns. A stream fails when no abort was shown in a candidate
+step or in a row copy (in builds with list decoding), or when no OK job was
+checked against an abort written after its last input beat.
 
 ``make random-long`` runs the three tests on 16 further suite seeds
 (``RANDOM_LONG_SEEDS``), one process per seed, with up to ``JOBS`` at once.
