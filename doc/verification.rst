@@ -1320,7 +1320,7 @@ rules.
      - none
 
 ``make random-long`` ran the three random traffic tests on suite seeds 2 to
-17, 48 streams of 360 jobs, on the RTL of release 1.0, and all 48 passed.
+17, 48 streams of 360 jobs, on the RTL of release 1.1, and all 48 passed.
 It ran four seeds at a time beside other runs on an 8-core machine and took
 about 25 minutes. The counts below are the sums over the streams, and are of
 that release's traffic. The traffic with the list-phase and late aborts and
