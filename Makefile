@@ -159,9 +159,11 @@ $(BUILDS:%=lint-%) lint-pnr: lint-%:
 # two suites must not build the same model at once. That step has every core to itself. Each
 # suite then builds its own models, and all builds share the job slots of this make.
 TEST_LOG     := $(BUILD)/test
-TEST_TIMEOUT ?= 3600
-# The core's default run is one process of about 800 s of CPU time, the longest chain of any
-# suite, so the core goes first.
+# On two cores of a 2.0 GHz machine the core and data suites each ran past 3,600 s, builds
+# included, so a suite is given 5,400 s before it counts as hung.
+TEST_TIMEOUT ?= 5400
+# The core's default run is one process of about 2,000 s of CPU time on such a machine, the
+# longest chain of any suite, so the core goes first.
 TEST_FIRST   := test-core test-data test-top test-list test-top-sim test-dma test-data-nocombine test-enc \
                 test-nodes test-model test-data-nolist
 TEST_ORDER    = $(foreach test,$(TEST_FIRST),$(filter $(test),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
