@@ -162,7 +162,7 @@ TEST_LOG     := $(BUILD)/test
 # On two cores of a 2.0 GHz machine the core and data suites each ran past 3,600 s, builds
 # included, so a suite is given 5,400 s before it counts as hung.
 TEST_TIMEOUT ?= 5400
-# The core's default run is one process of about 2,000 s of CPU time on such a machine, the
+# The core's default run is one process of more than 1,900 s of CPU time on such a machine, the
 # longest chain of any suite, so the core goes first.
 TEST_FIRST   := test-core test-data test-top test-list test-top-sim test-dma test-data-nocombine test-enc \
                 test-nodes test-model test-data-nolist
