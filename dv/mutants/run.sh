@@ -9,7 +9,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 out=$root/build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-1200}
+# A decode core row that first fails late in the default run takes most of that run, which is
+# more than 1,900 s of CPU time on a 2.0 GHz machine.
+limit=${MUTANT_TIMEOUT:-3000}
 max_waivers=2
 export root out limit
 
