@@ -153,9 +153,11 @@ export -f copy_tree apply_fault judge run_test slug build_base baseline mutant r
 # Rows of the Verilator suites share one copy, in which schema.py puts each fault behind its row's
 # number and PCP_MUTANT picks one at run time, so that each suite's models are built once for all
 # of them. With no number set the copy is the unchanged design, line for line. Rows of another
-# shape, and those of the suites that run on the simulator, get a copy of their own.
+# shape, and those of the suites that run on the simulator, get a copy of their own. The DMA's
+# rows run its cases on the simulator's build, whose model aborted at exit after an expected
+# assertion failure when built from the shared copy, so they keep a copy each as well.
 schema=$out/schema
-verilated=" test-core test-data test-dma test-enc test-list test-nodes test-prof test-rank test-top "
+verilated=" test-core test-data test-enc test-list test-nodes test-prof test-rank test-top "
 candidates=$(awk -F '\t' -v suites="$verilated" '{ split($6, part, ":") } index(suites, " " part[1] " ")' <<< "$rows")
 placed=
 if [ -n "$candidates" ]; then
