@@ -1899,8 +1899,9 @@ mutated module reads the number once, from the environment variable
 ``PCP_MUTANT``, so every model of that copy is built once and each row is a
 run with its number set. With no number set the copy is the unchanged design
 line for line. A row of another shape (a line that continues an expression,
-or a line in a package) and every row of the suites that run on the
-simulator get a copy of their own, with the fault applied as text.
+or a line in a package), every row of the suites that run on the
+simulator, and the DMA's rows, whose cases run on the simulator's build, get
+a copy of their own, with the fault applied as text.
 
 A test with cases first runs on the shared copy with no number set, or on an
 unchanged copy for the other suites. A whole suite is taken from
