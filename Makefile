@@ -180,7 +180,8 @@ test:
 	fi; \
 	for name in $(TEST_ORDER:test-%=%); do \
 	  rc=$$(cat $(TEST_LOG)/$$name.rc 2>/dev/null || echo missing); \
-	  echo "$$name: ran $$(cat $(TEST_LOG)/$$name.time 2>/dev/null || echo '?') s"; \
+	  echo "$$name: ran $$(cat $(TEST_LOG)/$$name.time 2>/dev/null || echo '?') s," \
+	    "$$(cat $(TEST_LOG)/$$name.cpu 2>/dev/null || echo '?') s of CPU time"; \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(TEST_LOG)/$$name.log | tail -n 1 || true); \
 	  if [ -z "$$line" ]; then \
 	    echo "$$name: no closing line (exit status $$rc)"; \
@@ -208,6 +209,10 @@ $(TEST_LOG)/%.rc: FORCE | $(TEST_LOG)/shared.done
 	if timeout --kill-after=30 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$* > $(TEST_LOG)/$*.log 2>&1; \
 	then rc=0; else rc=$$?; fi; \
 	echo $$(( $$(date +%s) - start )) > $(TEST_LOG)/$*.time; \
+	times > $(TEST_LOG)/$*.times; \
+	tail -n 1 $(TEST_LOG)/$*.times \
+	  | awk '{ t = 0; for (i = 1; i <= 2; ++i) { split($$i, a, /[ms]/); t += a[1] * 60 + a[2] } printf "%d\n", t }' \
+	  > $(TEST_LOG)/$*.cpu; \
 	echo $$rc > $@
 	@cat $(TEST_LOG)/$*.log
 
