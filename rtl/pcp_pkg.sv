@@ -30,6 +30,7 @@ package pcp_pkg;
 
   // packed jobs, which no build accepts until the packed data paths are built
   localparam int unsigned FRAMES_MAX = 32;
+  localparam int unsigned FRAMES_LOG2 = $clog2(FRAMES_MAX);
   localparam bit PACK_DEC_EN = 1'b0;
   localparam bit PACK_ENC_EN = 1'b0;
 
@@ -227,7 +228,11 @@ package pcp_pkg;
 
   typedef logic [JOB_ID_W-1:0] job_id_t;
 
+  // frames of a job, less one
+  typedef logic [FRAMES_LOG2-1:0] frames_t;
+
   typedef struct packed {
+    frames_t     frames;
     job_id_t     id;
     logic [15:0] ring_index;
     logic [31:0] tag;
@@ -275,6 +280,7 @@ package pcp_pkg;
 
   // token passed between decode stages
   typedef struct packed {
+    logic [FRAMES_MAX-1:0] crc_pass;
     logic [LIST_W-1:0] paths;
     job_t        job;
     status_e     status;

@@ -49,8 +49,10 @@ struct TokenLayout {
   int job = status + 8;
   int list_size = job + 272, flags = list_size + kListW, adaptive = flags, chase_t = flags + 7, chase_p = flags + 10,
       crc_len = flags + 64, n_log2 = crc_len + 37, tag = n_log2 + 4, id = tag + 48;
-  int paths = id + 3;
-  int width = paths + kListW;
+  int frames = id + 3;
+  int paths = frames + 5;
+  int crc_pass = paths + kListW;
+  int width = crc_pass + 32;
 };
 constexpr TokenLayout kTok;
 constexpr int kAttemptsW = 7;

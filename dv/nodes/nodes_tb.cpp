@@ -62,7 +62,7 @@ struct BeatLayout {
   int spine = 0, wr_addr = 7, wr_bank = wr_addr + a_addr_w, wr_reg = wr_bank + 1, wr_sram = wr_reg + 1,
       rd_addr = wr_sram + 1, src = rd_addr + rd_addr_w, rd_slot = src + 2, path = rd_slot + kPathW,
       last = path + kPathW, first = last + 1, word = first + 1, stage = word + beat_w, op = stage + 4,
-      valid = op + 3, width = valid + 1;
+      valid = op + 3, span = valid + 1, pack = span + kPathW, width = pack + 1;
 };
 const BeatLayout kBeat;
 

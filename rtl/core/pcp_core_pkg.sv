@@ -66,7 +66,11 @@ package pcp_core_pkg;
 
   typedef logic [PATH_W-1:0] path_t;
 
+  // A packed beat carries span + 1 frames of a packed job, frame k of the beat in slot path + k.
+  // Frame k owns lanes k * 2^(stage - 1) to (k + 1) * 2^(stage - 1) - 1 of both half words.
   typedef struct packed {
+    logic                 pack;
+    path_t                span;
     logic                 valid;
     op_e                  op;
     stage_t               stage;
@@ -84,8 +88,13 @@ package pcp_core_pkg;
     spine_t               spine;
   } beat_ctl_t;
 
-  // beta write of a node decoder: left-child beta and right-leaf beta of one stage
+  // Beta write of a node decoder: left-child beta and right-leaf beta of one stage, into slot
+  // path. A packed write puts lanes k * 2^stage to (k + 1) * 2^stage - 1 into slot path + k, for
+  // every k up to span.
   typedef struct packed {
+    logic             pack;
+    path_t            path;
+    path_t            span;
     logic             valid_l;
     logic             valid_r;
     stage_t           stage;
@@ -93,6 +102,18 @@ package pcp_core_pkg;
     logic [LANES-1:0] data_l;
     logic [LANES-1:0] data_r;
   } bwr_t;
+
+  // Decision of the last REP and SPC leaf of each slot at L = 1, applied on every read of that
+  // leaf until the g step that consumes it stores the corrected beta. The SPC record holds the
+  // odd parity and the index within the node of the weakest position.
+  typedef logic [L_MAX-1:0] rep_tab_t;
+
+  typedef struct packed {
+    logic             odd;
+    logic [IDX_W-1:0] idx;
+  } spc_rec_t;
+
+  typedef spc_rec_t [L_MAX-1:0] spc_tab_t;
 
   // pending parity correction of the last SPC leaf
   typedef struct packed {

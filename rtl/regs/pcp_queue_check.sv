@@ -13,7 +13,6 @@ module pcp_queue_check
   localparam int unsigned LEN_W = N_MAX_LOG2 + 2;
   localparam int unsigned N_LOG2_W = $bits(job_o.n_log2);
   localparam int unsigned LOAD_LOG2_W = 9;
-  localparam int unsigned FRAMES_LOG2 = $clog2(FRAMES_MAX);
 
   logic [LEN_W-1:0]       n_len;
   logic [LEN_W-1:0]       k_len;
@@ -138,6 +137,7 @@ module pcp_queue_check
     job_o.in_addr    = desc_i.in_addr;
     job_o.out_addr   = desc_i.out_addr;
     job_o.comb_addr  = desc_i.comb_addr;
+    job_o.frames     = multi_frame ? frames_t'(desc_i.frames) : '0;
   end
 
   assign unused_fields = ^{desc_i.reserved_38, desc_i.crc_poly[31:24], desc_i.crc_init[31:24]};

@@ -198,8 +198,7 @@ module pcp_queue_cpl
     dec_record.cycles        = dec_done_i.decode_cycles;
     dec_record.select_cycles = dec_done_i.select_cycles;
 
-    // every job that reaches the decoder has one frame while no build accepts packed decodes
-    dec_record.crc_pass      = '0;
+    dec_record.crc_pass      = (dec_status == ST_OK) ? dec_done_i.crc_pass : '0;
 
     dec_info           = '0;
     dec_info.slots     = dec_done_i.prof.pinned;
