@@ -122,8 +122,8 @@ module pcp_dec_core
   bwr_t             bwr_leaf_if;
   bwr_t             bwr_repspc;
   bwr_t             bwr;
-  logic             rep_sign;
-  flip_t            flip;
+  rep_tab_t         rep_sign;
+  spc_tab_t         flip;
   logic             cw_active;
 
   // the trees of the node decoders and the stage layout need these
@@ -433,8 +433,8 @@ module pcp_dec_core
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .beat_c3_i (beat_c3),
-    .opnd_a_i  (opnd_a[0]),
-    .opnd_b_i  (opnd_b[0]),
+    .opnd_a_i  (opnd_a),
+    .opnd_b_i  (opnd_b),
     .bwr_o     (bwr_leaf_if)
   );
 
@@ -467,6 +467,7 @@ module pcp_dec_core
     .flip_i       (flip),
     .beta_o       (beta),
     .list_log2_i  (list_log2_q),
+    .slots_log2_i (list_log2_q),
     .ptr_i        (ptr),
     .rec_i        (rec),
     .flip_pos_i   (flip_pos),

@@ -11,24 +11,38 @@ module pcp_node_leaf_if
   // verilator lint_off UNUSEDSIGNAL
   input  beat_ctl_t beat_c3_i,
   // verilator lint_on UNUSEDSIGNAL
-  input  llr_t      opnd_a_i,
-  input  llr_t      opnd_b_i,
+  input  llr_vec_t  opnd_a_i,
+  input  llr_vec_t  opnd_b_i,
 
   output bwr_t      bwr_o
 );
 
-  llr_t left;
+  llr_vec_t         left;
+  logic [LANES-1:0] frame_lanes;
 
   // the information bit is the hard decision of f, the frozen bit is zero
-  assign left = f_llr(opnd_a_i, opnd_b_i);
+  always_comb begin
+    for (int unsigned j = 0; j < LANES; j++) begin
+      left[j]        = f_llr(opnd_a_i[j], opnd_b_i[j]);
+      frame_lanes[j] = beat_c3_i.pack ? (j <= 32'(beat_c3_i.span)) : (j == 0);
+    end
+  end
 
   always_comb begin
-    bwr_o           = '0;
-    bwr_o.valid_l   = beat_c3_i.valid && (beat_c3_i.op == OP_LEAF_IF);
-    bwr_o.stage     = '0;
-    bwr_o.data_l[0] = left[ALPHA_W-1];
+    bwr_o         = '0;
+    bwr_o.pack    = beat_c3_i.pack;
+    bwr_o.path    = beat_c3_i.path;
+    bwr_o.span    = beat_c3_i.span;
+    bwr_o.valid_l = beat_c3_i.valid && (beat_c3_i.op == OP_LEAF_IF);
+    bwr_o.stage   = '0;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      bwr_o.data_l[j] = frame_lanes[j] && left[j][ALPHA_W-1];
+    end
   end
 
   `PCP_ASSERT(leaf_if_stage_a, !bwr_o.valid_l || beat_c3_i.stage == stage_t'(1), clk_i, rst_ni)
+  `PCP_ASSERT(leaf_if_span_a, !bwr_o.valid_l || !beat_c3_i.pack || 32'(beat_c3_i.span) < LANES,
+              clk_i, rst_ni)
+  `PCP_COVER(leaf_if_packed_c, bwr_o.valid_l && beat_c3_i.pack, clk_i, rst_ni)
 
 endmodule

@@ -20,6 +20,9 @@ module pcp_node_rate1
   // hard decisions of rate-1 and SPC nodes, stored as the two halves of one stage
   always_comb begin
     bwr_o         = '0;
+    bwr_o.pack    = beat_c3_i.pack;
+    bwr_o.path    = beat_c3_i.path;
+    bwr_o.span    = beat_c3_i.span;
     bwr_o.valid_l = beat_c3_i.valid && (beat_c3_i.op inside {OP_RATE1, OP_SPC});
     bwr_o.valid_r = bwr_o.valid_l;
     bwr_o.stage   = beat_c3_i.stage - 1'b1;

@@ -14,8 +14,8 @@ module pcp_node_rep
   input  llr_vec_t  opnd_a_i,
   input  llr_vec_t  opnd_b_i,
 
-  // decision of the last REP node, valid from c8 of its last beat
-  output logic      sign_o
+  // decision of the last REP node of each slot, valid from c8 of its last beat
+  output rep_tab_t  sign_o
 );
 
   // four register stages reduce 2*LANES values, by 2 and then by 4 over zero-padded groups
@@ -32,6 +32,7 @@ module pcp_node_rep
     logic valid;
     logic first;
     logic last;
+    path_t path;
   } tag_t;
 
   tag_t tag_q [4];
@@ -42,6 +43,8 @@ module pcp_node_rep
   logic signed [W3-1:0] sum3_q [N3];
   logic signed [W4-1:0] sum4_q;
   logic signed [SUM_W-1:0] acc_q;
+  logic signed [SUM_W-1:0] acc;
+  rep_tab_t                sign_q;
   logic                    last_valid_q;
   logic [LANES-1:0] lanes;
 
@@ -64,7 +67,8 @@ module pcp_node_rep
       tag_q[0] <= '{
         valid: beat_c3_i.valid && beat_c3_i.op == OP_REP,
         first: beat_c3_i.first,
-        last: beat_c3_i.last
+        last: beat_c3_i.last,
+        path: beat_c3_i.path
       };
       for (int unsigned k = 1; k < 4; k++) begin
         tag_q[k] <= tag_q[k-1];
@@ -117,15 +121,21 @@ module pcp_node_rep
     end
   end
 
+  assign acc = (tag_q[3].first ? SUM_W'(0) : acc_q) + SUM_W'(sum4_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q <= '0;
+      acc_q  <= '0;
+      sign_q <= '0;
     end else if (tag_q[3].valid) begin
-      acc_q <= (tag_q[3].first ? SUM_W'(0) : acc_q) + SUM_W'(sum4_q);
+      acc_q <= acc;
+      if (tag_q[3].last) begin
+        sign_q[tag_q[3].path] <= acc[SUM_W-1];
+      end
     end
   end
 
-  assign sign_o = acc_q[SUM_W-1];
+  assign sign_o = sign_q;
 
   `PCP_ASSERT(rep_beats_ordered_a, !(tag_q[3].valid && !tag_q[3].first) || last_valid_q, clk_i,
               rst_ni)

@@ -22,6 +22,9 @@ module pcp_node_repspc
   localparam int unsigned REP_W = ALPHA_W + 2;
 
   logic                     valid_q;
+  logic                     pack_q;
+  path_t                    path_q;
+  path_t                    span_q;
   logic                     rep_q;
   logic signed [REP_W-1:0]  rep_sum;
   llr_t                     right_zero [HALF];
@@ -62,7 +65,10 @@ module pcp_node_repspc
   end
 
   always_ff @(posedge clk_i) begin
-    rep_q <= rep_sum[REP_W-1];
+    pack_q <= beat_c3_i.pack;
+    path_q <= beat_c3_i.path;
+    span_q <= beat_c3_i.span;
+    rep_q  <= rep_sum[REP_W-1];
     for (int unsigned i = 0; i < HALF; i++) begin
       hard_zero_q[i] <= right_zero[i][ALPHA_W-1];
       hard_one_q[i]  <= right_one[i][ALPHA_W-1];
@@ -90,6 +96,9 @@ module pcp_node_repspc
 
   always_comb begin
     bwr_o         = '0;
+    bwr_o.pack    = pack_q;
+    bwr_o.path    = path_q;
+    bwr_o.span    = span_q;
     bwr_o.valid_l = valid_q;
     bwr_o.valid_r = valid_q;
     bwr_o.stage   = stage_t'(2);

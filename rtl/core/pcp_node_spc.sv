@@ -14,8 +14,8 @@ module pcp_node_spc
   input  llr_vec_t  opnd_a_i,
   input  llr_vec_t  opnd_b_i,
 
-  // parity correction of the last SPC node, valid from c8 of its last beat
-  output flip_t     flip_o
+  // parity correction of the last SPC node of each slot, valid from c8 of its last beat
+  output spc_tab_t  flip_o
 );
 
   // four register stages pick the weakest of 2*LANES values, by 2 and then by 4 over padded groups
@@ -36,6 +36,7 @@ module pcp_node_spc
     logic      last;
     stage_t    stage;
     beat_idx_t word;
+    path_t     path;
   } tag_t;
 
   tag_t             tag_q [4];
@@ -53,7 +54,7 @@ module pcp_node_spc
 
   logic [MAG_W+IDX_W-1:0] best_q;
   logic                   odd_q;
-  flip_t                  flip_q;
+  spc_tab_t               flip_q;
 
   // ties go to the left operand, which holds the lower index
   function automatic cand_t weaker(input cand_t left, input cand_t right);
@@ -87,7 +88,8 @@ module pcp_node_spc
         first: beat_c3_i.first,
         last: beat_c3_i.last,
         stage: beat_c3_i.stage,
-        word: beat_c3_i.word
+        word: beat_c3_i.word,
+        path: beat_c3_i.path
       };
       for (int unsigned k = 1; k < 4; k++) begin
         tag_q[k] <= tag_q[k-1];
@@ -152,25 +154,19 @@ module pcp_node_spc
   logic [IDX_W-1:0]       cand_idx;
   logic [MAG_W+IDX_W-1:0] cand_key;
   logic                   cand_wins;
-  flip_t                  cand_flip;
+  logic                   odd;
+  logic [IDX_W-1:0]       best_idx;
 
   always_comb begin
     logic [IDX_W-1:0] half;
-    logic [IDX_W-1:0] span_mask;
 
     half      = IDX_W'(1) << (tag_q[3].stage - 1'b1);
-    span_mask = (IDX_W'(1) << tag_q[3].stage) - 1'b1;
     cand_idx  = (min4_q.pos[LANES_LOG2] ? half : '0) + (IDX_W'(tag_q[3].word) << LANES_LOG2)
                 + IDX_W'(min4_q.pos[LANES_LOG2-1:0]);
     cand_key  = {min4_q.mag, cand_idx};
     cand_wins = tag_q[3].first || (cand_key < best_q);
-
-    cand_flip           = '0;
-    cand_flip.word      = word_t'(cand_idx >> LANES_LOG2);
-    cand_flip.word_mask = word_t'(span_mask >> LANES_LOG2);
-    for (int unsigned j = 0; j < LANES; j++) begin
-      cand_flip.lanes[j] = ((IDX_W'(j) ^ cand_idx) & span_mask & IDX_W'(LANES - 1)) == '0;
-    end
+    odd       = (tag_q[3].first ? 1'b0 : odd_q) ^ par4_q;
+    best_idx  = cand_wins ? cand_idx : best_q[IDX_W-1:0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -179,18 +175,17 @@ module pcp_node_spc
       odd_q  <= 1'b0;
       flip_q <= '0;
     end else if (tag_q[3].valid) begin
-      odd_q <= (tag_q[3].first ? 1'b0 : odd_q) ^ par4_q;
+      odd_q <= odd;
       if (cand_wins) begin
         best_q <= cand_key;
-        flip_q <= cand_flip;
+      end
+      if (tag_q[3].last) begin
+        flip_q[tag_q[3].path] <= '{odd: odd, idx: best_idx};
       end
     end
   end
 
-  always_comb begin
-    flip_o     = flip_q;
-    flip_o.odd = odd_q;
-  end
+  assign flip_o = flip_q;
 
   `PCP_ASSERT(spc_stage_a, !(beat_c3_i.valid && beat_c3_i.op == OP_SPC) || beat_c3_i.stage >= 2,
               clk_i, rst_ni)
