@@ -20,7 +20,10 @@ module pcp_dec_beat
   input  stage_t               stage_i,
   input  logic [DUR_W-1:0]     beat_i,
   input  logic [DUR_W-1:0]     beats_i,
+  input  logic [DUR_W-1:0]     count_i,
   input  path_t                path_i,
+  input  logic                 pack_i,
+  input  path_t                span_i,
   input  spine_t               spine_i,
 
   // pointer rows of the list manager
@@ -82,7 +85,7 @@ module pcp_dec_beat
   always_comb begin
     path_t [STAGES-1:0] row;
     row     = ptr_i[path_i].alpha;
-    rd_slot = '0;
+    rd_slot = list_q ? '0 : path_i;
     for (int unsigned s = 0; s < STAGES; s++) begin
       if (list_q && stage_i == stage_t'(s) && stage_i != n_q) begin
         rd_slot = row[s];
@@ -108,12 +111,15 @@ module pcp_dec_beat
     beat_c0.first   = (beat_i == '0);
     beat_c0.last    = (beat_i == beats_i - 1'b1);
     beat_c0.path    = path_i;
+    beat_c0.pack    = pack_i;
+    beat_c0.span    = span_i;
     beat_c0.rd_slot = rd_slot;
     beat_c0.spine   = spine_i;
 
+    // frames follow each other in the channel buffer, so the root word is the beat of the step
     if (stage_i == n_q) begin
       beat_c0.src     = SRC_CH;
-      beat_c0.rd_addr = RD_ADDR_W'(beat_i);
+      beat_c0.rd_addr = RD_ADDR_W'(list_q ? beat_i : count_i);
     end else if (stage_i > stage_t'(SMALL_MAX)) begin
       beat_c0.src     = SRC_SRAM;
       beat_c0.rd_addr = RD_ADDR_W'(alpha_base(stage_i) + A_ADDR_W'(beat_i) + rd_off);
@@ -166,7 +172,14 @@ module pcp_dec_beat
   assign ch_rd_addr_o = CH_ADDR_W'(beat_c1_q.rd_addr);
   assign ch_rd_tag_o  = tag_q;
 
-  `PCP_ASSERT(read_slot_of_path_a, list_q || !go_i || rd_slot == '0, clk_i, rst_ni)
+  `PCP_ASSERT(read_slot_of_path_a, list_q || !go_i || rd_slot == path_i, clk_i, rst_ni)
+  `PCP_ASSERT(no_pack_in_list_a, !(go_i && list_q && (pack_i || span_i != '0)), clk_i, rst_ni)
+  `PCP_ASSERT(pack_one_word_a, !(go_i && pack_i) || (beats_i == DUR_W'(1) && beat_i == '0), clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    root_word_of_frame_a,
+    !(go_i && !list_q && stage_i == n_q) || 32'(count_i) == (pack_i ? 32'(path_i) >> (LANES_LOG2 + 1 - 32'(n_q)) : 32'(path_i) * 32'(beats_i) + 32'(beat_i)),
+    clk_i, rst_ni)
   `PCP_ASSERT(wr_offset_product_a,
               !(go_i && beat_c0.wr_sram) || wr_off == A_ADDR_W'(path_i * alpha_path_words(n_q)),
               clk_i, rst_ni)
@@ -185,11 +198,26 @@ module pcp_dec_beat
     end else if (start_i) begin
       alpha_written_q <= '0;
     end else if (go_i && op_i inside {OP_F, OP_G} && stage_i != '0) begin
-      alpha_written_q[path_i][stage_i-1'b1] <= 1'b1;
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (p >= 32'(path_i) && p <= 32'(path_i) + 32'(span_i)) begin
+          alpha_written_q[p][stage_i-1'b1] <= 1'b1;
+        end
+      end
     end
   end
 
-  assign read_written = (beat_c0.src == SRC_CH) || alpha_written_q[rd_slot][stage_i];
+  // every frame of a packed beat reads its own slot
+  always_comb begin
+    read_written = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (p >= 32'(rd_slot) && p <= 32'(rd_slot) + 32'(span_i) && !alpha_written_q[p][stage_i]) begin
+        read_written = 1'b0;
+      end
+    end
+    if (beat_c0.src == SRC_CH) begin
+      read_written = 1'b1;
+    end
+  end
 
   `PCP_ASSERT(alpha_read_written_a, !go_i || read_written, clk_i, rst_ni)
 `endif

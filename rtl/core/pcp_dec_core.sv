@@ -69,6 +69,8 @@ module pcp_dec_core
 
   // sequencer start, a new job or a further attempt of the held one
   list_log2_t                 start_list_log2;
+  frames_t                    start_frames;
+  list_log2_t                 start_slots_log2;
   logic [3:0]                 start_n_log2;
   logic [PROF_SLOTS-1:0][1:0] start_order;
   logic                       start_buf;
@@ -92,6 +94,8 @@ module pcp_dec_core
   // list decoding
   list_log2_t        job_list_log2;
   list_log2_t        list_log2_q;
+  list_log2_t        slots_log2_q;
+  logic              pack_q;
   logic              seq_abort;
   ptr_set_t          ptr_set;
   list_cmd_t         list_cmd;
@@ -142,6 +146,18 @@ module pcp_dec_core
     endcase
   endfunction
 
+  // slots of a packed job, log2 of the frames rounded up to a power of two
+  function automatic list_log2_t slots_log2_of(input frames_t frames);
+    list_log2_t slots_log2;
+    slots_log2 = '0;
+    for (int unsigned b = 0; b < FRAMES_LOG2; b++) begin
+      if (frames[b]) begin
+        slots_log2 = list_log2_t'(b + 1);
+      end
+    end
+    return slots_log2;
+  endfunction
+
   // job flow
   assign job_ready_o = (state_q == CORE_IDLE);
   assign job_take    = job_valid_i && job_ready_o;
@@ -168,12 +184,20 @@ module pcp_dec_core
   assign start_buf       = retry_start ? job_q.buf_id : job_i.buf_id;
   assign start_tag       = retry_start ? decide_tag_i : '0;
 
+  // packed jobs need the path slots of list decoding
+  assign start_frames = !LIST_EN ? '0 : retry_start ? job_q.job.frames : job_i.job.frames;
+
   // the adaptive retry runs at Lmax, and every pattern at the list size of the attempt before it
   always_comb begin
     start_list_log2 = job_list_log2;
     if (retry_start) begin
       start_list_log2 = decide_tag_i.en ?
         list_log2_q : (LIST_EN ? list_log2_of(job_q.job.list_size) : '0);
+    end
+    start_slots_log2 = start_list_log2;
+    if (start_frames != '0) begin
+      start_list_log2  = '0;
+      start_slots_log2 = slots_log2_of(start_frames);
     end
   end
 
@@ -184,8 +208,10 @@ module pcp_dec_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= CORE_IDLE;
-      job_q       <= '0;
-      list_log2_q <= '0;
+      job_q        <= '0;
+      list_log2_q  <= '0;
+      slots_log2_q <= '0;
+      pack_q       <= 1'b0;
       out_valid_q <= 1'b0;
       out_ok_q    <= 1'b0;
       out_q       <= '0;
@@ -201,7 +227,9 @@ module pcp_dec_core
               job_q.list_used     <= LIST_W'(1) << job_list_log2;
               job_q.chase         <= '0;
               job_q.decode_cycles <= '0;
-              list_log2_q         <= job_list_log2;
+              list_log2_q         <= start_list_log2;
+              slots_log2_q        <= start_slots_log2;
+              pack_q              <= (start_frames != '0);
               state_q             <= CORE_DECODE;
             end else begin
               if (job_i.status == ST_OK) begin
@@ -234,8 +262,10 @@ module pcp_dec_core
               job_q.chase.ran     <= 1'b1;
               job_q.chase.pattern <= decide_tag_i.j;
             end
-            list_log2_q <= start_list_log2;
-            state_q     <= CORE_DECODE;
+            list_log2_q  <= start_list_log2;
+            slots_log2_q <= start_slots_log2;
+            pack_q       <= (start_frames != '0);
+            state_q      <= CORE_DECODE;
           end else if (retry_go) begin
             job_q.status <= ST_ABORTED;
             state_q      <= CORE_OUT;
@@ -279,6 +309,7 @@ module pcp_dec_core
     .start_i       (seq_start),
     .n_log2_i      (start_n_log2),
     .list_log2_i   (start_list_log2),
+    .frames_i      (start_frames),
     .order_i       (start_order),
     .buf_i         (start_buf),
     .tag_i         (start_tag),
@@ -309,7 +340,9 @@ module pcp_dec_core
 
   // list manager and node results, tied to a single path without list decoding
   if (LIST_EN) begin : g_list
-    node_res_t node_res;
+    node_res_t         node_res;
+    ptr_tab_t          list_ptr;
+    path_t [L_MAX-1:0] list_order;
 
     pcp_list u_list (
       .clk_i         (clk_i),
@@ -322,10 +355,10 @@ module pcp_dec_core
       .cmd_i         (list_cmd),
       .busy_o        (list_busy),
       .active_o      (active),
-      .ptr_o         (ptr),
+      .ptr_o         (list_ptr),
       .rec_o         (rec),
       .flip_pos_o    (flip_pos),
-      .order_o       (order),
+      .order_o       (list_order),
       .order_valid_o (order_valid)
     );
 
@@ -339,11 +372,21 @@ module pcp_dec_core
       .res_o     (node_res)
     );
 
+    // frame f of a packed job stays in slot f and is rank f
+    for (genvar p = 0; p < L_MAX; p++) begin : g_path
+      assign order[p] = pack_q ? path_t'(p) : list_order[p];
+      for (genvar s = 0; s < STAGES; s++) begin : g_stage
+        assign ptr[p].alpha[s] = pack_q ? path_t'(p) : list_ptr[p].alpha[s];
+        assign ptr[p].bl[s]    = pack_q ? path_t'(p) : list_ptr[p].bl[s];
+        assign ptr[p].br[s]    = pack_q ? path_t'(p) : list_ptr[p].br[s];
+      end
+    end
+
     `PCP_ASSERT(list_quiet_after_done_a, seq_busy || !(node_res.valid || list_busy), clk_i, rst_ni)
   end else begin : g_single
     logic unused_list;
 
-    assign unused_list = ^{ptr_set, list_cmd};
+    assign unused_list = ^{ptr_set, list_cmd, pack_q};
     assign list_busy   = 1'b0;
     assign active      = active_t'(1);
     assign rec         = '0;
@@ -467,7 +510,7 @@ module pcp_dec_core
     .flip_i       (flip),
     .beta_o       (beta),
     .list_log2_i  (list_log2_q),
-    .slots_log2_i (list_log2_q),
+    .slots_log2_i (slots_log2_q),
     .ptr_i        (ptr),
     .rec_i        (rec),
     .flip_pos_i   (flip_pos),

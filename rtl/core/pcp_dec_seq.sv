@@ -11,6 +11,7 @@ module pcp_dec_seq
   input  logic                       start_i,
   input  logic [3:0]                 n_log2_i,
   input  list_log2_t                 list_log2_i,
+  input  frames_t                    frames_i,
   input  logic [PROF_SLOTS-1:0][1:0] order_i,
   input  logic                       buf_i,
   input  chase_tag_t                 tag_i,
@@ -55,6 +56,8 @@ module pcp_dec_seq
   localparam int unsigned PHASE_MAX = RES_LAT + LRB_MAX * CAND_MAX + COPY_MAX;
   localparam int unsigned WAIT_W = $clog2(PHASE_MAX + 1);
   localparam int unsigned QUIET_W = $clog2(RES_LAT + 1);
+  localparam int unsigned SHIFT_W = $clog2(LANES_LOG2 + 1);
+  localparam int unsigned STRIDE_W = PATH_W + 2;
 
   typedef enum logic [1:0] {
     SEQ_IDLE  = 2'd0,
@@ -66,7 +69,9 @@ module pcp_dec_seq
   seq_state_e state_d;
 
   list_log2_t                        list_log2_q;
+  frames_t                           frames_q;
   logic                              list_q;
+  logic                              pack_job;
   logic                              aborted_q;
   logic                              started_q;
   logic [31:0]                       cycles_q;
@@ -85,6 +90,9 @@ module pcp_dec_seq
   logic                      cand_record;
   logic                      cand_expand;
   logic                      cand_beta;
+  logic                      cand_pack;
+  logic [SHIFT_W-1:0]        cand_shift;
+  logic [DUR_W-1:0]          cand_beats;
   spine_t                    spine;
 
   // step being issued
@@ -94,14 +102,20 @@ module pcp_dec_seq
   logic [DUR_W-1:0]          cur_beats_q;
   logic [DUR_W-1:0]          cur_beat_q;
   logic [DUR_W-1:0]          cur_left_q;
+  logic [DUR_W-1:0]          cur_count_q;
+  logic                      cur_pack_q;
+  logic [SHIFT_W-1:0]        cur_shift_q;
   path_t                     cur_path_q;
   logic [WAIT_W-1:0]         cur_phase_q;
   logic [WAIT_W-1:0]         wait_q;
 
-  // beats of the step, every active path in turn at L > 1
+  // beats of the step, every active path in turn at L > 1 and every frame in turn otherwise
   logic                      beat_go;
   logic                      path_end;
   logic                      path_last;
+  logic                      frame_last;
+  logic [STRIDE_W-1:0]       stride;
+  path_t                     span;
   logic                      beats_end;
   logic                      forks;
   logic                      slot_free;
@@ -139,6 +153,7 @@ module pcp_dec_seq
     if (!rst_ni) begin
       state_q     <= SEQ_IDLE;
       list_log2_q <= '0;
+      frames_q    <= '0;
       aborted_q   <= 1'b0;
       started_q   <= 1'b0;
       cycles_q    <= '0;
@@ -147,6 +162,7 @@ module pcp_dec_seq
       state_q <= state_d;
       if (state_q == SEQ_IDLE && start_i) begin
         list_log2_q <= list_log2_i;
+        frames_q    <= frames_i;
         aborted_q   <= 1'b0;
         started_q   <= 1'b0;
         cycles_q    <= '0;
@@ -180,7 +196,8 @@ module pcp_dec_seq
     end
   end
 
-  assign list_q  = (list_log2_q != '0);
+  assign list_q   = (list_log2_q != '0);
+  assign pack_job = (frames_q != '0);
   assign settled = !list_q || (quiet_q == QUIET_W'(RES_LAT) && !list_busy_i);
 
   assign busy_o    = (state_q != SEQ_IDLE);
@@ -237,11 +254,26 @@ module pcp_dec_seq
   assign issue  = (state_q == SEQ_RUN) && slot_free && cand_valid && !abort_i
                   && !(cand_beta && hold_i);
 
-  function automatic logic [DUR_W-1:0] step_cycles(input op_e op, input stage_t stage);
-    logic [DUR_W-1:0] beats;
-    beats = beats_of(stage);
+  // beats of a step over all frames: one beat per group of frames when packed, and otherwise
+  // the beats of one frame for each frame
+  function automatic logic [DUR_W-1:0] all_beats(input logic pack, input logic [SHIFT_W-1:0] shift,
+                                                 input stage_t stage, input frames_t frames);
+    logic [DUR_W-1:0] count;
+    if (pack) begin
+      return DUR_W'(frames >> shift) + DUR_W'(1);
+    end
+    count = DUR_W'(frames) + DUR_W'(1);
+    if (stage > stage_t'(LANES_LOG2)) begin
+      count = count << (stage - stage_t'(LANES_LOG2) - 1'b1);
+    end
+    return count;
+  endfunction
+
+  // the fixed latency of a node decoder is charged once per step
+  function automatic logic [DUR_W-1:0] step_cycles(input op_e op, input stage_t stage,
+                                                   input logic [DUR_W-1:0] beats);
     unique case (op)
-      OP_F, OP_G: return beats;
+      OP_F, OP_G, OP_LEAF_IF: return beats;
       OP_RATE1: begin
         if (stage > stage_t'(SMALL_MAX + 1) && beats < DUR_W'(3)) begin
           return DUR_W'(3);
@@ -249,7 +281,7 @@ module pcp_dec_seq
         return beats;
       end
       OP_REP, OP_SPC: return beats + DUR_W'(4);
-      OP_REPSPC:      return DUR_W'(2);
+      OP_REPSPC:      return beats + DUR_W'(1);
       default:        return DUR_W'(1);
     endcase
   endfunction
@@ -283,13 +315,28 @@ module pcp_dec_seq
       WAIT_W'(cand_cycles(list_log2)) + WAIT_W'(copy_cycles(list_log2));
   endfunction
 
-  // path loop at L > 1, held while a list phase runs
-  assign forks     = (cur_op_q inside {OP_REP, OP_RATE1, OP_SPC, OP_LEAF_IF});
-  assign beat_go   = cur_valid_q && (cur_beat_q != cur_beats_q) && (state_q != SEQ_IDLE)
-                     && !(list_q && (list_busy_i || stop));
-  assign path_end  = (cur_beat_q == cur_beats_q - 1'b1);
-  assign path_last = !list_q || (active_t'(cur_path_q) + 1'b1 == active_i);
-  assign beats_end = beat_go && path_end && path_last;
+  // a step of a packed job reads a node of a stage no longer than a word in groups of frames
+  assign cand_pack  = pack_job && (cand_stage <= stage_t'(LANES_LOG2));
+  assign cand_shift = cand_pack ? SHIFT_W'(stage_t'(LANES_LOG2 + 1) - cand_stage) : '0;
+  assign cand_beats = all_beats(cand_pack, cand_shift, cand_stage, frames_q);
+
+  // path loop at L > 1, held while a list phase runs, and frame loop of a packed job
+  assign forks      = (cur_op_q inside {OP_REP, OP_RATE1, OP_SPC, OP_LEAF_IF});
+  assign beat_go    = cur_valid_q && (cur_beat_q != cur_beats_q) && (state_q != SEQ_IDLE)
+                      && !(list_q && (list_busy_i || stop));
+  assign path_end   = (cur_beat_q == cur_beats_q - 1'b1);
+  assign frame_last = ((cur_path_q ^ path_t'(frames_q)) >> cur_shift_q) == '0;
+  assign path_last  = list_q ? (active_t'(cur_path_q) + 1'b1 == active_i) : frame_last;
+  assign beats_end  = beat_go && path_end && path_last;
+  assign stride     = STRIDE_W'(1) << cur_shift_q;
+
+  // frames in a packed beat, less one
+  always_comb begin
+    span = '0;
+    if (cur_pack_q) begin
+      span = frame_last ? path_t'(frames_q) - cur_path_q : path_t'(stride - 1'b1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,6 +346,9 @@ module pcp_dec_seq
       cur_beats_q <= '0;
       cur_beat_q  <= '0;
       cur_left_q  <= '0;
+      cur_count_q <= '0;
+      cur_pack_q  <= 1'b0;
+      cur_shift_q <= '0;
       cur_path_q  <= '0;
       cur_phase_q <= '0;
       wait_q      <= '0;
@@ -307,9 +357,10 @@ module pcp_dec_seq
         cur_left_q <= cur_left_q - 1'b1;
       end
       if (beat_go) begin
-        if (list_q && path_end && !path_last) begin
+        cur_count_q <= cur_count_q + 1'b1;
+        if (path_end && !path_last) begin
           cur_beat_q <= '0;
-          cur_path_q <= cur_path_q + 1'b1;
+          cur_path_q <= cur_path_q + path_t'(stride);
         end else begin
           cur_beat_q <= cur_beat_q + 1'b1;
         end
@@ -330,8 +381,11 @@ module pcp_dec_seq
         cur_stage_q <= cand_stage;
         cur_beats_q <= step_beats(cand_op, cand_stage, list_q);
         cur_beat_q  <= '0;
+        cur_count_q <= '0;
+        cur_pack_q  <= cand_pack;
+        cur_shift_q <= cand_shift;
         cur_path_q  <= '0;
-        cur_left_q  <= step_cycles(cand_op, cand_stage);
+        cur_left_q  <= step_cycles(cand_op, cand_stage, cand_beats);
         cur_phase_q <= phase_cycles(cand_op, cand_stage, list_log2_q);
       end else if (slot_free || stop) begin
         cur_valid_q <= 1'b0;
@@ -352,7 +406,10 @@ module pcp_dec_seq
     .stage_i      (cur_stage_q),
     .beat_i       (cur_beat_q),
     .beats_i      (cur_beats_q),
+    .count_i      (cur_count_q),
     .path_i       (cur_path_q),
+    .pack_i       (cur_pack_q),
+    .span_i       (span),
     .spine_i      (spine),
     .ptr_i        (ptr_i),
     .ptr_set_o    (ptr_set_o),
@@ -376,7 +433,10 @@ module pcp_dec_seq
 
   `PCP_ASSERT(start_idle_a, !start_i || state_q == SEQ_IDLE, clk_i, rst_ni)
   `PCP_ASSERT(channel_read_in_attempt_a, !ch_rd_en_o || state_q != SEQ_IDLE, clk_i, rst_ni)
-  `PCP_ASSERT(path_active_a, !beat_go || active_t'(cur_path_q) < active_i, clk_i, rst_ni)
+  `PCP_ASSERT(
+    path_active_a,
+    !beat_go || (list_q ? active_t'(cur_path_q) < active_i : cur_path_q <= path_t'(frames_q)),
+    clk_i, rst_ni)
   `PCP_ASSERT(list_cmd_idle_a, !list_cmd_o.valid || !list_busy_i, clk_i, rst_ni)
   `PCP_ASSERT(no_repspc_in_list_a, !(beat_go && list_q && cur_op_q == OP_REPSPC), clk_i, rst_ni)
   `PCP_ASSERT(list_size_in_build_a, !start_i || 32'(list_log2_i) <= L_MAX_LOG2, clk_i, rst_ni)
@@ -393,6 +453,82 @@ module pcp_dec_seq
               rst_ni)
   `PCP_ASSERT(phase_within_span_a, 32'(cur_phase_q) <= PHASE_MAX, clk_i, rst_ni)
   `PCP_ASSERT(no_list_phase_at_one_path_a, list_q || wait_q == '0, clk_i, rst_ni)
+
+  // packed jobs
+  `PCP_ASSERT(pack_at_one_path_a, !start_i || frames_i == '0 || list_log2_i == '0, clk_i, rst_ni)
+  `PCP_ASSERT(
+    pack_of_short_node_a,
+    !(beat_go && cur_pack_q) || (cur_stage_q <= stage_t'(LANES_LOG2) && pack_job && !list_q),
+    clk_i, rst_ni)
+  `PCP_ASSERT(pack_span_within_frames_a,
+              !(beat_go && cur_pack_q) || 32'(cur_path_q) + 32'(span) <= 32'(frames_q), clk_i,
+              rst_ni)
+  `PCP_ASSERT(pack_span_within_group_a,
+              !(beat_go && cur_pack_q) || 32'(span) < (32'd1 << cur_shift_q), clk_i, rst_ni)
+  `PCP_ASSERT(pack_group_aligned_a,
+              !(beat_go && cur_pack_q) || (32'(cur_path_q) & ((32'd1 << cur_shift_q) - 1)) == 0,
+              clk_i, rst_ni)
+  `PCP_ASSERT(no_span_unpacked_a, cur_pack_q || span == '0, clk_i, rst_ni)
+  `PCP_ASSERT(step_within_charge_a, !(issue && cand_beats > step_cycles(
+              cand_op, cand_stage, cand_beats)), clk_i, rst_ni)
+
+`ifdef PCP_ASSERTIONS_ON
+  // frames whose beats of the current step have all been issued, and the beats of the step
+  logic [L_MAX-1:0] frames_done_q;
+  logic [L_MAX-1:0] beat_frames;
+  logic [L_MAX-1:0] frames_all;
+  logic [DUR_W-1:0] beats_done_q;
+  logic             step_end;
+  int unsigned      group;
+  int unsigned      beats_expected;
+
+  always_comb begin
+    for (int unsigned k = 0; k < L_MAX; k++) begin
+      beat_frames[k] = beat_go && path_end && k >= 32'(cur_path_q)
+                       && k <= 32'(cur_path_q) + 32'(span);
+      frames_all[k]  = k <= 32'(frames_q) && cur_beats_q != '0;
+    end
+    group          = 32'd1 << cur_shift_q;
+    beats_expected = cur_pack_q ? (32'(frames_q) + group) >> cur_shift_q :
+      (32'(frames_q) + 1) * 32'(cur_beats_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frames_done_q <= '0;
+      beats_done_q  <= '0;
+    end else if (issue) begin
+      frames_done_q <= '0;
+      beats_done_q  <= '0;
+    end else if (beat_go) begin
+      frames_done_q <= frames_done_q | beat_frames;
+      beats_done_q  <= beats_done_q + 1'b1;
+    end
+  end
+
+  assign step_end = cur_valid_q && !list_q && slot_free && !stop && state_q == SEQ_RUN;
+
+  `PCP_ASSERT(frame_beats_once_a, list_q || (frames_done_q & beat_frames) == '0, clk_i, rst_ni)
+  `PCP_ASSERT(frame_beats_all_a, !step_end || (frames_done_q | beat_frames) == frames_all, clk_i,
+              rst_ni)
+  `PCP_ASSERT(step_beats_of_charge_a,
+              !step_end || 32'(beats_done_q) + 32'(beat_go) == beats_expected, clk_i, rst_ni)
+`endif
+
+  for (genvar m = 1; m <= LANES_LOG2; m++) begin : g_pack_cover
+    `PCP_COVER(pack_stage_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(m), clk_i, rst_ni)
+  end
+  `PCP_COVER(pack_partial_beat_c,
+             beat_go && cur_pack_q && frame_last && path_t'(span) != path_t'(stride - 1'b1), clk_i,
+             rst_ni)
+  `PCP_COVER(
+    pack_partial_last_beat_c,
+    beat_go && cur_pack_q && frame_last && path_t'(span) != path_t'(stride - 1'b1) && 32'(stride) <= 32'(frames_q),
+    clk_i, rst_ni)
+  `PCP_COVER(frame_loop_c, beat_go && !list_q && !cur_pack_q && cur_path_q != '0, clk_i, rst_ni)
+  `PCP_COVER(pack_hold_stall_c,
+             pack_job && state_q == SEQ_RUN && slot_free && cand_valid && cand_beta && hold_i,
+             clk_i, rst_ni)
 
   `PCP_COVER(list_phase_c, list_cmd_o.valid, clk_i, rst_ni)
   `PCP_COVER(list_phase_long_c, list_cmd_o.valid && list_log2_q == LIST_LOG2_MAX, clk_i, rst_ni)
