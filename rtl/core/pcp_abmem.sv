@@ -17,6 +17,7 @@ module pcp_abmem
 
   // list state of the running job, the alpha pointers are resolved by the sequencer
   input  list_log2_t           list_log2_i,
+  input  list_log2_t           slots_log2_i,
   // verilator lint_off UNUSEDSIGNAL
   input  ptr_tab_t             ptr_i,
   // verilator lint_on UNUSEDSIGNAL
@@ -35,8 +36,8 @@ module pcp_abmem
 
   // partial sums of the node decoders, state of the last leaf, left-child beta in c3
   input  bwr_t                 bwr_i,
-  input  logic                 rep_sign_i,
-  input  flip_t                flip_i,
+  input  rep_tab_t             rep_sign_i,
+  input  spc_tab_t             flip_i,
   output logic [LANES-1:0]     beta_o,
 
   // codeword port
@@ -78,6 +79,8 @@ module pcp_abmem
     logic [STAGES-1:0] en_r;
     logic              rep;
     logic              spc;
+    logic [IDX_W-1:0]  spc_mask;
+    path_t             path;
     logic [LANES-1:0]  lanes;
     reg_slots_t        slot_l;
     path_t             slot_r;
@@ -98,14 +101,17 @@ module pcp_abmem
     return en;
   endfunction
 
-  // list size of the running job, always one path when the build has no list decoding
+  // list size and slots of the running job, always one path when the build has no list decoding
   list_log2_t list_log2;
+  list_log2_t slots_log2;
   logic       list_on;
+  logic       slots_on;
   path_t      wr_slot;
 
-  assign list_log2 = LIST_EN ? list_log2_i : '0;
-  assign list_on   = (list_log2 != '0);
-  assign wr_slot   = list_on ? beat_c3_i.path : '0;
+  assign list_log2  = LIST_EN ? list_log2_i : '0;
+  assign slots_log2 = LIST_EN ? slots_log2_i : '0;
+  assign list_on    = (list_log2 != '0);
+  assign slots_on   = (slots_log2 != '0);
 
   pcp_abmem_alpha u_alpha (
     .clk_i     (clk_i),
@@ -114,7 +120,7 @@ module pcp_abmem
     .beat_c2_i (beat_c2_i),
     .beat_c3_i (beat_c3_i),
     .beat_c4_i (beat_c4_i),
-    .list_on_i (list_on),
+    .list_on_i (slots_on),
     .sram_a_o  (sram_a_o),
     .sram_b_o  (sram_b_o),
     .reg_a_o   (reg_a_o),
@@ -126,9 +132,10 @@ module pcp_abmem
   // codeword view of the finished job
   stage_t             cw_n_q;
   spine_t             cw_spine_q;
-  logic               cw_rep_q;
-  flip_t              cw_flip_q;
+  rep_tab_t           cw_rep_q;
+  spc_tab_t           cw_flip_q;
   list_log2_t         cw_list_q;
+  list_log2_t         cw_slots_q;
   path_t              cw_path;
   path_t [STAGES-1:0] cw_bl;
   path_t              cw_br;
@@ -145,6 +152,7 @@ module pcp_abmem
     .rep_sign_i   (rep_sign_i),
     .flip_i       (flip_i),
     .list_log2_i  (list_log2),
+    .slots_log2_i (slots_log2),
     .order_i      (cw_order_i),
     .ptr_i        (ptr_i),
     .rec_i        (rec_i),
@@ -154,6 +162,7 @@ module pcp_abmem
     .rep_sign_o   (cw_rep_q),
     .flip_o       (cw_flip_q),
     .list_log2_o  (cw_list_q),
+    .slots_log2_o (cw_slots_q),
     .rank_i       (cw_rank_i),
     .path_o       (cw_path),
     .bl_o         (cw_bl),
@@ -166,7 +175,7 @@ module pcp_abmem
   // c1: the reading path and its slots, the consumer's own or the path of the codeword rank
   stage_en_t          en_cons;
   stage_en_t          en_cw;
-  list_log2_t         rd_list;
+  list_log2_t         rd_slots;
   word_t              rd_word;
   stage_en_t          rd_en;
   path_t              rd_path;
@@ -182,30 +191,32 @@ module pcp_abmem
 
   always_comb begin
     if (cw_rd_en_i) begin
-      rd_list = cw_list_q;
-      rd_word = word_t'(cw_rd_addr_i);
-      rd_en   = en_cw;
-      rd_path = cw_path;
-      rd_bl   = cw_bl;
-      rd_br   = cw_br;
-      rd_rec  = cw_rec;
+      rd_slots = cw_slots_q;
+      rd_word  = word_t'(cw_rd_addr_i);
+      rd_en    = en_cw;
+      rd_path  = cw_path;
+      rd_bl    = cw_bl;
+      rd_br    = cw_br;
+      rd_rec   = cw_rec;
     end else begin
-      rd_list = list_log2;
-      rd_word = word_t'(beat_c1_i.word);
-      rd_en   = en_cons;
-      rd_path = beat_c1_i.path;
-      rd_bl   = ptr_i[beat_c1_i.path].bl;
-      rd_br   = '0;
+      rd_slots = slots_log2;
+      rd_word  = word_t'(beat_c1_i.word);
+      rd_en    = en_cons;
+      rd_path  = beat_c1_i.path;
+      rd_bl    = ptr_i[beat_c1_i.path].bl;
+      rd_br    = '0;
       if (32'(beat_c1_i.spine.lo) < STAGES) begin
         rd_br = ptr_i[beat_c1_i.path].br[beat_c1_i.spine.lo];
       end
       rd_rec = rec_i[beat_c1_i.path];
     end
-    if (rd_list == '0) begin
+    if (rd_slots == '0) begin
       rd_path = '0;
       rd_bl   = '0;
       rd_br   = '0;
-      rd_rec  = '0;
+    end
+    if (!(cw_rd_en_i ? (cw_list_q != '0) : list_on)) begin
+      rd_rec = '0;
     end
   end
 
@@ -236,7 +247,8 @@ module pcp_abmem
       hi          = cw_n_q - 1'b1;
       top         = cw_n_q;
       spine       = cw_spine_q;
-      shift       = cw_list_q;
+      list        = (cw_list_q != '0);
+      shift       = cw_slots_q;
     end else begin
       ctl_d.valid = beat_c2_i.valid && beat_c2_i.op == OP_G;
       ctl_d.cw    = 1'b0;
@@ -244,14 +256,16 @@ module pcp_abmem
       hi          = beat_c2_i.stage - stage_t'(2);
       top         = beat_c2_i.stage - 1'b1;
       spine       = beat_c2_i.spine;
-      shift       = list_log2;
+      list        = list_on;
+      shift       = slots_log2;
     end
 
-    list         = (shift != '0);
-    en           = stage_en(ctl_d.valid, word, hi, spine);
-    ctl_d.word   = word;
-    ctl_d.rep    = !list && (spine.tail == TAIL_REP);
-    ctl_d.spc    = !list && (spine.tail == TAIL_SPC);
+    en             = stage_en(ctl_d.valid, word, hi, spine);
+    ctl_d.word     = word;
+    ctl_d.rep      = !list && (spine.tail == TAIL_REP);
+    ctl_d.spc      = !list && (spine.tail == TAIL_SPC);
+    ctl_d.spc_mask = (IDX_W'(1) << (32'(spine.lo) + 1)) - 1'b1;
+    ctl_d.path     = slot_q.path;
     ctl_d.slot_l = slot_q.bl;
     ctl_d.slot_r = slot_q.br;
     for (int unsigned j = 0; j < LANES; j++) begin
@@ -292,7 +306,7 @@ module pcp_abmem
       endcase
     end
 
-    // stages above the registers are read from the bank list_log2 higher
+    // stages above the registers are read from the bank slots_log2 higher
     ctl_d.en_l = '0;
     ctl_d.en_r = '0;
     for (int unsigned s = 0; s < STAGES; s++) begin
@@ -332,7 +346,7 @@ module pcp_abmem
   pcp_abmem_beta u_beta (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .rd_list_i  (rd_list),
+    .rd_list_i  (rd_slots),
     .rd_word_i  (rd_word),
     .rd_en_l_i  (rd_en.en_l),
     .rd_en_r_i  (rd_en.en_r),
@@ -343,18 +357,18 @@ module pcp_abmem
     .reg_word_i (ctl_q.word),
     .bl_word_o  (bl_word),
     .br_word_o  (br_word),
-    .wr_list_i  (list_log2),
+    .wr_list_i  (slots_log2),
     .wr_slot_i  (wr_slot),
     .bwr_i      (bwr)
   );
 
-  // xor of the spine
+  // xor of the spine, then the record of the last leaf of the reading slot
   logic [LANES-1:0] acc;
   logic             rep_sign;
-  flip_t            flip;
+  spc_rec_t         flip;
 
-  assign rep_sign = ctl_q.cw ? cw_rep_q : rep_sign_i;
-  assign flip     = ctl_q.cw ? cw_flip_q : flip_i;
+  assign rep_sign = ctl_q.cw ? cw_rep_q[ctl_q.path] : rep_sign_i[ctl_q.path];
+  assign flip     = ctl_q.cw ? cw_flip_q[ctl_q.path] : flip_i[ctl_q.path];
 
   always_comb begin
     acc = '0;
@@ -371,8 +385,13 @@ module pcp_abmem
     if (ctl_q.rep && rep_sign) begin
       acc = ~acc;
     end
-    if (ctl_q.spc && flip.odd && ((ctl_q.word & flip.word_mask) == flip.word)) begin
-      acc = acc ^ flip.lanes;
+    if (ctl_q.spc && flip.odd
+        && ((ctl_q.word & word_t'(ctl_q.spc_mask >> LL)) == word_t'(flip.idx >> LL))) begin
+      for (int unsigned j = 0; j < LANES; j++) begin
+        if (((IDX_W'(j) ^ flip.idx) & ctl_q.spc_mask & IDX_W'(LANES - 1)) == '0) begin
+          acc[j] = !acc[j];
+        end
+      end
     end
     acc = acc ^ ctl_q.decided;
   end
@@ -384,12 +403,17 @@ module pcp_abmem
     bwr = bwr_i;
     if (beat_c3_i.valid && beat_c3_i.op == OP_G) begin
       bwr         = '0;
+      bwr.pack    = beat_c3_i.pack;
+      bwr.path    = beat_c3_i.path;
+      bwr.span    = beat_c3_i.span;
       bwr.valid_l = 1'b1;
       bwr.stage   = beat_c3_i.stage - 1'b1;
       bwr.word    = beat_c3_i.word;
       bwr.data_l  = acc;
     end
   end
+
+  assign wr_slot = slots_on ? bwr.path : '0;
 
   // codeword word out
   logic [LANES-1:0] cw_data_q;
@@ -425,9 +449,9 @@ module pcp_abmem
   end
 
   assign path_words = 32'(alpha_path_words(job_n_q));
-  assign list_size  = 32'(1) << list_log2;
+  assign list_size  = 32'(1) << slots_log2;
 
-  assign beat_inside = !(list_on && beat_c3_i.valid)
+  assign beat_inside = !(slots_on && beat_c3_i.valid)
                        || (32'(beat_c3_i.path) < list_size && 32'(beat_c3_i.rd_slot) < list_size);
 
   // alpha words of a slot lie in its own region of the half banks
@@ -437,32 +461,34 @@ module pcp_abmem
   assign read_base  = 32'(beat_c1_i.rd_slot) * path_words;
   assign write_base = 32'(beat_c4_i.path) * path_words;
 
-  assign alpha_read_inside = !(list_on && beat_c1_i.valid && beat_c1_i.src == SRC_SRAM)
+  assign alpha_read_inside = !(slots_on && beat_c1_i.valid && beat_c1_i.src == SRC_SRAM)
                              || (32'(beat_c1_i.rd_addr) >= read_base
                                  && 32'(beat_c1_i.rd_addr) < read_base + path_words);
-  assign alpha_write_inside = !(list_on && beat_c4_i.valid && beat_c4_i.wr_sram)
+  assign alpha_write_inside = !(slots_on && beat_c4_i.valid && beat_c4_i.wr_sram)
                               || (32'(beat_c4_i.wr_addr) >= write_base
                                   && 32'(beat_c4_i.wr_addr) < write_base + path_words);
 
   // every slot of a spine read lies inside the list, every stage inside the banks
   always_comb begin
-    beta_read_inside = (32'(rd_path) < (32'(1) << rd_list));
+    beta_read_inside = (32'(rd_path) < (32'(1) << rd_slots));
     for (int unsigned s = 0; s < STAGES; s++) begin
-      if (rd_en.en_l[s] && (32'(rd_bl[s]) >= (32'(1) << rd_list) || s + 32'(rd_list) >= STAGES)) begin
+      if (rd_en.en_l[s]
+          && (32'(rd_bl[s]) >= (32'(1) << rd_slots) || s + 32'(rd_slots) >= STAGES)) begin
         beta_read_inside = 1'b0;
       end
-      if (rd_en.en_r[s] && (32'(rd_br) >= (32'(1) << rd_list) || s + 32'(rd_list) >= STAGES)) begin
+      if (rd_en.en_r[s] && (32'(rd_br) >= (32'(1) << rd_slots) || s + 32'(rd_slots) >= STAGES)) begin
         beta_read_inside = 1'b0;
       end
     end
   end
 
-  assign beta_write_inside = !(list_on && (bwr.valid_l || bwr.valid_r))
+  assign beta_write_inside = !(slots_on && (bwr.valid_l || bwr.valid_r))
                              || 32'(wr_slot) < list_size;
 
   // node decoders write in the c3 cycle of their own beat, so the beat names the path
   assign node_write_own = !(list_on && (bwr_i.valid_l || bwr_i.valid_r)) || (beat_c3_i.valid
-                          && beat_c3_i.op inside {OP_RATE1, OP_SPC, OP_LEAF_IF});
+                          && beat_c3_i.op inside {OP_RATE1, OP_SPC, OP_LEAF_IF}
+                          && bwr_i.path == beat_c3_i.path);
 
   // a path's mask refers to the ranked positions of the slot whose right-leaf beta it reads
   logic  ctl_list;
@@ -481,7 +507,7 @@ module pcp_abmem
   `PCP_ASSERT(list_beta_write_inside_a, beta_write_inside, clk_i, rst_ni)
   `PCP_ASSERT(list_node_write_own_path_a, node_write_own, clk_i, rst_ni)
   `PCP_ASSERT(list_rec_slot_of_leaf_a, rec_slot_of_leaf, clk_i, rst_ni)
-  `PCP_ASSERT(cw_rank_inside_a, !cw_rd_en_i || 32'(cw_rank_i) < (32'(1) << cw_list_q), clk_i,
+  `PCP_ASSERT(cw_rank_inside_a, !cw_rd_en_i || 32'(cw_rank_i) < (32'(1) << cw_slots_q), clk_i,
               rst_ni)
 
   // every slot that a beta read names holds data written in the current attempt, tracked per
