@@ -75,6 +75,7 @@ struct Job {
   std::string name;
   int n = 0;
   int list = 1;
+  int frames = 1;  // F of a packed job
   uint32_t tag = 0;
   int id = 0;
   int buf = 0;
@@ -383,6 +384,7 @@ class Bench {
     put_bits(dut_->job_i, kTok.tag, 32, job.tag);
     put_bits(dut_->job_i, kTok.n_log2, 4, job.n);
     put_bits(dut_->job_i, kTok.list_size, kListW, job.list);
+    put_bits(dut_->job_i, kTok.frames, 5, job.frames - 1);
     put_bits(dut_->job_i, kTok.adaptive, 1, job.adaptive ? 1 : 0);
     put_bits(dut_->job_i, kTok.crc_len, 5, job.crc_len);
     put_bits(dut_->job_i, kTok.chase_t, 3, job.chase_t);
@@ -424,6 +426,11 @@ class Bench {
     return false;
   }
 
+  // a packed job runs one path, while the selector reads one codeword for each frame
+  static int paths_of(const Job& job, const Attempt& attempt) {
+    return job.frames > 1 ? 1 : int(attempt.ranks.size());
+  }
+
   uint64_t bounds_through(const Job& job, int k) {
     uint64_t sum = 0;
     for (int i = 0; i <= k; ++i) sum += job.attempts[size_t(i)].bound;
@@ -433,7 +440,7 @@ class Bench {
   // the token of an attempt after which the job goes on
   void check_attempt(const Job& job, int k, Result& r, uint32_t cycles) {
     const Attempt& attempt = job.attempts[size_t(k)];
-    token_fields(job, r, k + 1, attempt.list, chase_byte(job, k), int(attempt.ranks.size()));
+    token_fields(job, r, k + 1, attempt.list, chase_byte(job, k), paths_of(job, attempt));
     const uint64_t bound = bounds_through(job, k);
     if (job.solo ? cycles != bound : cycles < bound) {
       r.ok = false;
@@ -447,6 +454,11 @@ class Bench {
     if (tag != job.tag) {
       r.ok = false;
       std::printf("  %s: token tag %08x, expected %08x\n", job.name.c_str(), tag, job.tag);
+    }
+    if (job.frames > 1 && int(get_bits(dut_->job_o, kTok.frames, 5)) != job.frames - 1) {
+      r.ok = false;
+      std::printf("  %s: token frames field %d, expected %d\n", job.name.c_str(),
+                  int(get_bits(dut_->job_o, kTok.frames, 5)), job.frames - 1);
     }
     uint8_t expect = job.status;
     if (job.status == kStOk &&
@@ -491,7 +503,7 @@ class Bench {
       return;
     } else {
       const Attempt& last = job.attempts.back();
-      token_fields(job, r, k + 1, last.list, chase_byte(job, k), int(last.ranks.size()));
+      token_fields(job, r, k + 1, last.list, chase_byte(job, k), paths_of(job, last));
       low = high = bounds_through(job, k);
       // without an interlock stall every charge is issued back to back
       cycles = job.solo ? r.cycles == low : r.cycles >= low;
@@ -661,6 +673,39 @@ std::vector<int8_t> noisy_codeword(pcp::Rng& rng, const std::vector<uint8_t>& fr
   return q;
 }
 
+// packed jobs
+
+constexpr int kFrameCounts[] = {2, 3, 7, 31, 32};
+
+int ceil_pow2(int value) {
+  int p = 1;
+  while (p < value) p <<= 1;
+  return p;
+}
+
+// N up to 4,096 and P·N within the build's N_MAX
+bool packed_fits(int n, int frames) {
+  return n <= 12 && (int64_t(ceil_pow2(frames)) << n) <= (int64_t(1) << kNMaxLog2);
+}
+
+// the channel buffer of a packed job: frame f's first half from offset f·N/2 of the low half,
+// its second half from the same offset of the high half
+std::vector<int8_t> packed_channel(const std::vector<std::vector<int8_t>>& frames) {
+  const size_t half = frames.front().size() / 2;
+  std::vector<int8_t> buffer(2 * half * frames.size());
+  for (size_t f = 0; f < frames.size(); ++f) {
+    std::copy(frames[f].begin(), frames[f].begin() + long(half), buffer.begin() + long(f * half));
+    std::copy(frames[f].begin() + long(half), frames[f].end(), buffer.begin() + long((frames.size() + f) * half));
+  }
+  return buffer;
+}
+
+std::vector<int8_t> noiseless_frame(pcp::Rng& rng, const std::vector<uint8_t>& frozen) {
+  std::vector<uint8_t> u(frozen.size());
+  for (size_t i = 0; i < u.size(); ++i) u[i] = frozen[i] ? 0 : uint8_t(rng.below(2));
+  return pcp::noiseless_llrs(pcp::polar_transform(u), 1 + int(rng.below(31)));
+}
+
 struct Suite {
   int passed = 0;
   int failed = 0;
@@ -693,6 +738,35 @@ struct Suite {
     job.expect = job.ranks.front();
     job.table_bound = job.attempts[0].bound;
     job.model_bound = job.table_bound;
+    return job;
+  }
+
+  // F frames of one shape at L = 1, each expected as the same frame decoded alone
+  Job make_packed(pcp::Rng& rng, const std::string& name, int n, const std::vector<uint8_t>& frozen,
+                  const std::vector<std::vector<int8_t>>& frames) {
+    Job job;
+    job.name = name + " F=" + std::to_string(frames.size());
+    job.n = n;
+    job.frames = int(frames.size());
+    job.tag = next_tag++;
+    job.id = next_id;
+    next_id = (next_id + 1) % 8;
+    job.buf = next_buf;
+    next_buf ^= 1;
+    job.records = pcp::compile_profile(frozen);
+    job.record_words = pcp::pack_records(job.records);
+    for (int s = 0; s < kSlots; ++s) job.order[s] = s;
+    for (int s = kSlots - 1; s > 0; --s) std::swap(job.order[s], job.order[rng.below(s + 1)]);
+    job.channel = packed_channel(frames);
+    job.ranked = pcp::chase_rank(frames.front(), n, 1 << n, false, kChaseT);
+    Attempt a;
+    for (const auto& frame : frames) a.ranks.push_back(pcp::decode_l1(frame, job.records, n));
+    a.bound = pcp::bound_packed(job.records, n, kLanes, job.frames);
+    job.attempts = {a};
+    job.ranks = a.ranks;
+    job.expect = a.ranks.front();
+    job.table_bound = a.bound;
+    job.model_bound = a.bound;
     return job;
   }
 
@@ -1603,6 +1677,402 @@ void run_long_lists(Bench& bench, Suite& suite, bool quick) {
   }
 }
 
+// the nodes of a schedule in record order, each with its length
+struct Node {
+  uint8_t kind = 0;
+  int length = 0;
+};
+
+void walk_nodes(const std::vector<uint8_t>& records, size_t& next, int length, std::vector<Node>& nodes) {
+  const uint8_t kind = records.at(next++);
+  nodes.push_back({kind, length});
+  if (kind != pcp::REC_INTERNAL) return;
+  walk_nodes(records, next, length / 2, nodes);
+  walk_nodes(records, next, length / 2, nodes);
+}
+
+std::vector<Node> schedule_nodes(const std::vector<uint8_t>& records, int n) {
+  std::vector<Node> nodes;
+  size_t next = 0;
+  walk_nodes(records, next, 1 << n, nodes);
+  return nodes;
+}
+
+// steps of a packed job placed in decode cycles by the charges of the packed cycle bound
+enum StepClass { kOtherStep, kPackedStep, kFrameStep };
+
+struct Step {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  StepClass kind = kOtherStep;
+};
+
+uint64_t div_up(uint64_t value, uint64_t divisor) { return (value + divisor - 1) / divisor; }
+
+void walk_steps(const std::vector<uint8_t>& records, size_t& next, uint64_t length, uint64_t frames,
+                std::vector<Step>& steps) {
+  const uint8_t kind = records.at(next++);
+  const uint64_t lanes = kLanes;
+  const StepClass shape = length <= lanes ? kPackedStep : kFrameStep;
+  const uint64_t words = div_up(frames * length, 2 * lanes);
+  auto add = [&](uint64_t cycles, StepClass c) {
+    const uint64_t start = steps.empty() ? 0 : steps.back().end;
+    steps.push_back({start, start + cycles, c});
+  };
+  switch (kind) {
+    case pcp::REC_INTERNAL: {
+      const uint64_t step = div_up(frames * (length / 2), lanes);
+      add(step, shape);
+      walk_steps(records, next, length / 2, frames, steps);
+      add(step, shape);
+      walk_steps(records, next, length / 2, frames, steps);
+      break;
+    }
+    case pcp::REC_RATE0: add(1, kOtherStep); break;
+    case pcp::REC_RATE1: add(length >= 256 ? std::max<uint64_t>(words, 3) : words, shape); break;
+    case pcp::REC_REP:
+    case pcp::REC_SPC: add(words + 4, shape); break;
+    case pcp::REC_REPSPC: add(div_up(frames * 8, 2 * lanes) + 1, kPackedStep); break;
+    default: add(div_up(frames * 2, 2 * lanes), kPackedStep); break;
+  }
+}
+
+std::vector<Step> packed_steps(const std::vector<uint8_t>& records, int n, int frames) {
+  std::vector<Step> steps;
+  size_t next = 0;
+  walk_steps(records, next, uint64_t(1) << n, uint64_t(frames), steps);
+  return steps;
+}
+
+// The last leaf lies on the right spine, and the last 2^s bits of the codeword are the partial
+// sum of the spine's node of 2^s, so its alpha follows from the channel and the decoded codeword.
+// Gives 1 when that SPC leaf flips its weakest position, 0 when not, and -1 when the decoded
+// leaf is not the SPC rule's result for that alpha.
+int last_spc_flip(const std::vector<int8_t>& channel, const std::vector<uint8_t>& codeword, size_t length) {
+  std::vector<int> alpha(channel.begin(), channel.end());
+  std::vector<uint8_t> beta = codeword;
+  while (alpha.size() > length) {
+    const size_t half = alpha.size() / 2;
+    std::vector<int> right(half);
+    for (size_t i = 0; i < half; ++i) right[i] = pcp::g_sum(alpha[i], alpha[i + half], beta[i] ^ beta[i + half]);
+    alpha = right;
+    beta.erase(beta.begin(), beta.begin() + long(half));
+  }
+  std::vector<uint8_t> leaf(length);
+  uint8_t parity = 0;
+  size_t weakest = 0;
+  for (size_t i = 0; i < length; ++i) {
+    leaf[i] = alpha[i] < 0 ? 1 : 0;
+    parity ^= leaf[i];
+    if (std::abs(alpha[i]) < std::abs(alpha[weakest])) weakest = i;
+  }
+  if (parity) leaf[weakest] ^= 1;
+  return leaf == beta ? parity : -1;
+}
+
+std::vector<int> frame_counts(int n) {
+  std::vector<int> counts;
+  for (int f : kFrameCounts) {
+    if (packed_fits(n, f)) counts.push_back(f);
+  }
+  return counts;
+}
+
+std::vector<std::vector<int8_t>> random_frames(pcp::Rng& rng, int n, int frames, int style) {
+  std::vector<std::vector<int8_t>> out;
+  for (int i = 0; i < frames; ++i) out.push_back(random_llrs(rng, n, style < 0 ? int(rng.below(4)) : style));
+  return out;
+}
+
+// a small job of any kind, F = 1 or packed, that must decode exactly after an abort
+Job follow_up(Suite& suite, pcp::Rng& rng, const std::string& name, int kind) {
+  const int n = kNMinLog2 + int(rng.below(3));
+  const std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+  if (kind == 0) {
+    const std::vector<int> counts = frame_counts(n);
+    const int f = counts[rng.below(uint32_t(counts.size()))];
+    return suite.make_packed(rng, name + " n=" + std::to_string(n), n, frozen, random_frames(rng, n, f, -1));
+  }
+  const int list = kind == 1 ? 1 : 2 << rng.below(4);
+  return suite.make(rng, name + " n=" + std::to_string(n) + " L=" + std::to_string(list), n, frozen,
+                    random_llrs(rng, n, int(rng.below(4))), list);
+}
+
+const char* record_name(int kind) {
+  switch (kind) {
+    case pcp::REC_INTERNAL: return "internal";
+    case pcp::REC_RATE0: return "rate-0";
+    case pcp::REC_RATE1: return "rate-1";
+    case pcp::REC_REP: return "REP";
+    case pcp::REC_SPC: return "SPC";
+    case pcp::REC_REPSPC: return "REP-SPC";
+    default: return "leaf IF";
+  }
+}
+
+void run_packed(Bench& bench, Suite& suite, bool quick) {
+  pcp::Rng& rng = bench.rng();
+  int lanes_log2 = 0;
+  while ((1 << lanes_log2) < kLanes) ++lanes_log2;
+
+  // noiseless and noisy frames at every length and frame count that the build takes
+  int walk_errors = 0;
+  for (int n = kNMinLog2; n <= 12; ++n) {
+    std::vector<Job> jobs;
+    for (int f : frame_counts(n)) {
+      for (int noisy = 0; noisy < 2; ++noisy) {
+        std::vector<uint8_t> frozen;
+        if ((f + noisy) % 2 == 0) {
+          frozen = random_mask(rng, n, rng.below(257));
+        } else {
+          frozen = pcp::frozen_bhattacharyya(n, 1 + int(rng.below(1u << n)), 2.0);
+        }
+        std::vector<std::vector<int8_t>> frames;
+        for (int i = 0; i < f; ++i) {
+          frames.push_back(noisy ? noisy_codeword(rng, frozen, 0.5 * rng.below(9)) : noiseless_frame(rng, frozen));
+        }
+        const std::string name = std::string(noisy ? "packed noisy " : "packed noiseless ") + mask_kind_name(frozen) +
+                                 " n=" + std::to_string(n);
+        jobs.push_back(suite.make_packed(rng, name, n, frozen, frames));
+        const std::vector<Step> steps = packed_steps(jobs.back().records, n, f);
+        walk_errors += steps.back().end != jobs.back().table_bound;
+      }
+    }
+    if (!jobs.empty()) run_set(bench, suite, jobs, true);
+  }
+  suite.reached(walk_errors == 0, "packed: the step walk of the testbench differs from the model's bound",
+                "packed: the step walk of every job totals the model's bound");
+
+  // DR-40: REP, SPC and rate-1 roots, whose reductions must stay within each frame
+  {
+    int split = 0;
+    for (int n = kNMinLog2; n <= kNMinLog2 + 1; ++n) {
+      const size_t length = size_t(1) << n;
+      std::vector<uint8_t> all_info(length, 0), rep(length, 1), spc(length, 0);
+      rep[length - 1] = 0;
+      spc[0] = 1;
+      std::vector<Job> jobs;
+      for (int f : {2, 3, 32}) {
+        if (!packed_fits(n, f)) continue;
+        for (int style = 0; style < 2; ++style) {
+          const std::string tail = " n=" + std::to_string(n) + (style ? " weak llrs" : " mixed llrs");
+          for (int root = 0; root < 3; ++root) {
+            std::vector<std::vector<int8_t>> frames;
+            for (int i = 0; i < f; ++i) frames.push_back(random_llrs(rng, n, style ? 2 : i % 3));
+            const std::vector<uint8_t>& frozen = root == 0 ? all_info : root == 1 ? rep : spc;
+            jobs.push_back(suite.make_packed(rng, std::string(root == 0 ? "packed root rate-1" : root == 1 ?
+                                                              "packed root REP" : "packed root SPC") + tail,
+                                             n, frozen, frames));
+            if (root == 1) {
+              int ones = 0;
+              for (const auto& cw : jobs.back().ranks) ones += cw.back();
+              split += ones > 0 && ones < f;
+            }
+          }
+        }
+      }
+      run_set(bench, suite, jobs, true);
+    }
+    suite.reached(split > 0, "packed roots: no REP root job had frames of both decisions",
+                  "packed roots: " + std::to_string(split) + " REP root jobs had frames of both decisions");
+  }
+
+  // DR-39: noisy frames whose last leaf is an SPC node of 4 or 8, flipped in some frames and not others
+  {
+    int flipped = 0, kept = 0, jobs_mixed = 0, jobs_made = 0, rule_errors = 0;
+    for (int n = kNMinLog2; n <= kNMinLog2 + 2; ++n) {
+      std::vector<Job> jobs;
+      for (int m = 2; m <= 3; ++m) {
+        for (int f : frame_counts(n)) {
+          if (quick && f == 31) continue;
+          const size_t length = size_t(1) << n, leaf = size_t(1) << m;
+          std::vector<uint8_t> frozen;
+          for (int tries = 0; tries < 100; ++tries) {
+            frozen = tries % 2 ? random_mask(rng, n, rng.below(257))
+                               : pcp::frozen_bhattacharyya(n, int(length / 4 + rng.below(uint32_t(length / 2))), 2.0);
+            for (size_t i = length - leaf; i < length; ++i) frozen[i] = i == length - leaf ? 1 : 0;
+            const std::vector<Node> nodes = schedule_nodes(pcp::compile_profile(frozen), n);
+            if (nodes.back().kind == pcp::REC_SPC && nodes.back().length == int(leaf)) break;
+          }
+          Job job;
+          int job_flips = 0, job_kept = 0;
+          for (int tries = 0; tries < 60; ++tries) {
+            std::vector<std::vector<int8_t>> frames;
+            for (int i = 0; i < f; ++i) frames.push_back(noisy_codeword(rng, frozen, -1.0 + 0.5 * rng.below(7)));
+            job = suite.make_packed(rng, "packed SPC(" + std::to_string(leaf) + ") last n=" + std::to_string(n), n,
+                                    frozen, frames);
+            job_flips = job_kept = 0;
+            for (int i = 0; i < f; ++i) {
+              const int flip = last_spc_flip(frames[size_t(i)], job.ranks[size_t(i)], leaf);
+              rule_errors += flip < 0;
+              (flip == 1 ? job_flips : job_kept) += 1;
+            }
+            if (job_flips > 0 && job_kept > 0) break;
+          }
+          const Node last = schedule_nodes(job.records, n).back();
+          rule_errors += last.kind != pcp::REC_SPC || last.length != int(leaf);
+          job.name += " flips " + std::to_string(job_flips);
+          flipped += job_flips;
+          kept += job_kept;
+          jobs_mixed += job_flips > 0 && job_kept > 0;
+          ++jobs_made;
+          jobs.push_back(job);
+        }
+      }
+      run_set(bench, suite, jobs, true);
+    }
+    suite.reached(rule_errors == 0 && jobs_mixed == jobs_made,
+                  "packed SPC leaves: " + std::to_string(jobs_mixed) + " of " + std::to_string(jobs_made) +
+                      " jobs had frames with and without a flip, " + std::to_string(rule_errors) +
+                      " leaves disagreed with the SPC rule",
+                  "packed SPC leaves: " + std::to_string(flipped) + " frames flipped and " + std::to_string(kept) +
+                      " kept their parity in " + std::to_string(jobs_made) + " jobs, each with both");
+  }
+
+  // every node kind at every packed length
+  for (int m = 1; m <= lanes_log2; ++m) {
+    const int length = 1 << m;
+    std::vector<int> kinds = {pcp::REC_RATE0, pcp::REC_RATE1, pcp::REC_REP};
+    if (length == 2) kinds.push_back(pcp::REC_LEAF_IF);
+    if (length >= 4) kinds.push_back(pcp::REC_SPC);
+    if (length >= 4) kinds.push_back(pcp::REC_INTERNAL);
+    if (length == 8) kinds.push_back(pcp::REC_REPSPC);
+    std::vector<int> seen(8, 0);
+    std::vector<Job> jobs;
+    for (int i = 0; i < 12; ++i) {
+      bool all = true;
+      for (int kind : kinds) all = all && seen[size_t(kind)] > 0;
+      if (all && i >= (quick ? 1 : 2)) break;
+      const int f = kFrameCounts[rng.below(5)];
+      const int low = std::max(kNMinLog2, m + 1);
+      int high = std::min(10, low + 2);
+      while (high > low && !packed_fits(high, f)) --high;
+      if (!packed_fits(low, f)) continue;
+      const int n = low + int(rng.below(uint32_t(high - low + 1)));
+      const std::vector<uint8_t> frozen = block_mask(rng, n, m);
+      jobs.push_back(suite.make_packed(rng, "packed blocks of 2^" + std::to_string(m) + " n=" + std::to_string(n), n,
+                                       frozen, random_frames(rng, n, f, -1)));
+      for (const Node& node : schedule_nodes(jobs.back().records, n)) {
+        if (node.length == length) ++seen[node.kind];
+      }
+    }
+    run_set(bench, suite, jobs, false);
+    std::string missing, found;
+    for (int kind : kinds) {
+      const std::string name = std::string(record_name(kind)) + " " + std::to_string(seen[size_t(kind)]);
+      (seen[size_t(kind)] ? found : missing) += (seen[size_t(kind)] ? found : missing).empty() ? name : ", " + name;
+    }
+    suite.reached(missing.empty(),
+                  "packed blocks of " + std::to_string(length) + ": no node of kind " + missing,
+                  "packed blocks of " + std::to_string(length) + ": nodes by kind " + found);
+  }
+
+  // aborts: at the load of the token, and at every cycle of jobs with per-frame and packed steps,
+  // each followed by a job that decodes exactly
+  {
+    const int shapes[][2] = {{lanes_log2 + 2, 3}, {kNMinLog2, 32}};
+    std::vector<int> landed(3, 0);
+    int at_load = 0;
+    int64_t worst = 0;
+    for (const auto& shape : shapes) {
+      const int n = shape[0], f = shape[1];
+      if (!packed_fits(n, f)) continue;
+      const std::vector<uint8_t> frozen = random_mask(rng, n, 100);
+      const std::string tail = " n=" + std::to_string(n);
+      const Job probe = suite.make_packed(rng, "abort probe", n, frozen, random_frames(rng, n, f, 1));
+      const std::vector<Step> steps = packed_steps(probe.records, n, f);
+      const int span = int(probe.table_bound) + 4;
+      for (int at = -1; at < span; ++at) {
+        std::vector<Job> jobs;
+        Job job = suite.make_packed(rng, "packed abort at " + std::to_string(at) + tail, n,
+                                    frozen, random_frames(rng, n, f, 1));
+        job.abort_early = at < 0;
+        job.abort_after = at;
+        job.solo = false;
+        jobs.push_back(job);
+        jobs.push_back(follow_up(suite, rng, "after packed abort at " + std::to_string(at), (at + 3) % 3));
+        std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), false, false);
+        suite.tally(jobs, results, false);
+        if (results[0].abort_at >= 0 && results[0].out_at >= 0) {
+          worst = std::max(worst, results[0].out_at - results[0].abort_at);
+        }
+        // the step in progress when the abort took hold, from the decode cycles of the aborted token
+        const uint64_t decoded = results[0].cycles;
+        if (at < 0 || decoded == 0) {
+          ++at_load;
+        } else {
+          for (const Step& step : steps) {
+            if (decoded - 1 >= step.start && decoded - 1 < step.end) ++landed[size_t(step.kind)];
+          }
+        }
+      }
+    }
+    std::printf("core: packed abort: %d before the first step, %d in packed steps, %d in per-frame steps, %d in "
+                "rate-0 leaves; worst %" PRId64 " cycles from the abort to the token, limit %" PRId64 "\n",
+                at_load, landed[kPackedStep], landed[kFrameStep], landed[kOtherStep], worst, kAbortLatency);
+  }
+
+  // back to back with every llr saturated: a packed job, an L = 32 job and a job at N_MAX, both orders
+  if (kNMaxLog2 >= 15) {
+    for (int order = 0; order < 2; ++order) {
+      std::vector<Job> jobs;
+      jobs.push_back(suite.make_packed(rng, "packed back to back n=5", kNMinLog2,
+                                       random_mask(rng, kNMinLog2, rng.below(257)),
+                                       random_frames(rng, kNMinLog2, 32, 0)));
+      jobs.push_back(suite.make(rng, "list back to back n=10 L=32", 10, random_mask(rng, 10, rng.below(257)),
+                                random_llrs(rng, 10, 0), 32));
+      jobs.push_back(suite.make(rng, "back to back n=15", 15, random_mask(rng, 15, rng.below(257)),
+                                random_llrs(rng, 15, 0)));
+      if (order) std::reverse(jobs.begin(), jobs.end());
+      for (auto& job : jobs) job.solo = false;
+      std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
+      suite.tally(jobs, results, true);
+    }
+  }
+
+  // a job behind one whose codeword the selector still holds, packed on either side
+  {
+    std::vector<Job> jobs;
+    for (int pair = 0; pair < 4; ++pair) {
+      const bool packed_first = pair >= 2;
+      for (int side = 0; side < 2; ++side) {
+        const bool packed = (side == 0) == packed_first || pair == 3;
+        const int n = packed ? kNMinLog2 + int(rng.below(3)) : kNMinLog2 + 2 + int(rng.below(3));
+        const std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(200));
+        const std::string name = std::string(side ? "behind a held codeword " : "held codeword ") +
+                                 std::to_string(pair) + " n=" + std::to_string(n);
+        if (packed) {
+          const std::vector<int> counts = frame_counts(n);
+          jobs.push_back(suite.make_packed(rng, name, n, frozen,
+                                           random_frames(rng, n, counts[rng.below(uint32_t(counts.size()))], -1)));
+        } else {
+          jobs.push_back(suite.make(rng, name + " L=" + std::to_string(pair == 1 ? 8 : 1), n, frozen,
+                                    random_llrs(rng, n, int(rng.below(4))), pair == 1 ? 8 : 1));
+        }
+      }
+      Job& held = jobs[jobs.size() - 2];
+      held.read_delay = int(4 * jobs.back().table_bound) + 200;
+    }
+    uint64_t watchdog = watchdog_for(jobs);
+    for (auto& job : jobs) {
+      job.solo = false;
+      watchdog += uint64_t(job.read_delay);
+    }
+    std::vector<Result> results = bench.run(jobs, watchdog, false, false);
+    suite.tally(jobs, results, false);
+    int packed_waited = 0, after_packed_waited = 0;
+    for (size_t i = 1; i < jobs.size(); i += 2) {
+      const bool waited = results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
+      packed_waited += waited && jobs[i].frames > 1;
+      after_packed_waited += waited && jobs[i - 1].frames > 1;
+    }
+    suite.reached(packed_waited > 0 && after_packed_waited > 0,
+                  "held codeword: a packed job or a job behind one never waited for the codeword release",
+                  "held codeword: " + std::to_string(packed_waited) + " packed jobs and " +
+                      std::to_string(after_packed_waited) + " jobs behind packed ones waited for the release");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1611,21 +2081,27 @@ int main(int argc, char** argv) {
   bool quick = false;
   bool long_only = false;
   bool fail_fast = false;
+  bool packed = false;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (std::strcmp(argv[i], "+quick") == 0) quick = true;
     if (std::strcmp(argv[i], "+part=long") == 0) long_only = true;
     if (std::strcmp(argv[i], "+fail_fast") == 0) fail_fast = true;
+    if (std::strcmp(argv[i], "+packed") == 0) packed = true;
   }
   std::printf("core: lanes %d, n max %d, seed %" PRIu64 "%s\n", kLanes, 1 << kNMaxLog2, seed,
-              long_only ? ", lists of 16 and 32 paths only" : "");
+              packed ? ", packed jobs only" : long_only ? ", lists of 16 and 32 paths only" : "");
 
   Bench bench(seed);
   Suite suite;
   suite.fail_fast = fail_fast;
 
-  if (!long_only) run_released_sizes(bench, suite, quick);
-  run_long_lists(bench, suite, quick);
+  if (packed) {
+    run_packed(bench, suite, quick);
+  } else {
+    if (!long_only) run_released_sizes(bench, suite, quick);
+    run_long_lists(bench, suite, quick);
+  }
 
   bench.write_coverage("coverage.dat");
   std::printf("core: %d passed, %d failed\n", suite.passed, suite.failed);

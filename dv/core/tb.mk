@@ -23,13 +23,18 @@ $(CORE_BUILD)/%/sim/Vpcp_dec_core: $(CORE_TB_DEPS)
 	$(SIM_VERILATE) $(call core_flags,$*) --Mdir $(@D) -o Vpcp_dec_core
 
 # The default build, then the reduced layout build with a shorter run. A mutant run stops at its
-# first failure, because the default run alone takes about 800 s of CPU time.
-CORE_BUILDS        := default pnr
-CORE_MODEL_default := $(CORE_BUILD)/default/vl/Vpcp_dec_core
-CORE_MODEL_pnr     := $(CORE_BUILD)/pnr/vl/Vpcp_dec_core
-CORE_ARGS_default  := +seed=$(CORE_SEED) $(if $(FAIL_FAST),+fail_fast)
-CORE_ARGS_pnr      := +seed=$(CORE_SEED) +quick $(if $(FAIL_FAST),+fail_fast)
-TEST_MODELS_test-core := $(foreach build,$(CORE_BUILDS),$(CORE_MODEL_$(build)))
+# first failure, because the default run alone takes about 800 s of CPU time. The packed jobs run
+# on the same two models as processes of their own beside them.
+CORE_BUILDS           := default pnr packed packed_pnr
+CORE_MODEL_default    := $(CORE_BUILD)/default/vl/Vpcp_dec_core
+CORE_MODEL_pnr        := $(CORE_BUILD)/pnr/vl/Vpcp_dec_core
+CORE_MODEL_packed     := $(CORE_MODEL_default)
+CORE_MODEL_packed_pnr := $(CORE_MODEL_pnr)
+CORE_ARGS_default     := +seed=$(CORE_SEED) $(if $(FAIL_FAST),+fail_fast)
+CORE_ARGS_pnr         := +seed=$(CORE_SEED) +quick $(if $(FAIL_FAST),+fail_fast)
+CORE_ARGS_packed      := +seed=$(CORE_SEED) +packed $(if $(FAIL_FAST),+fail_fast)
+CORE_ARGS_packed_pnr  := +seed=$(CORE_SEED) +quick +packed $(if $(FAIL_FAST),+fail_fast)
+TEST_MODELS_test-core := $(sort $(foreach build,$(CORE_BUILDS),$(CORE_MODEL_$(build))))
 
 test-core: $(if $(FAIL_FAST),,$(TEST_MODELS_test-core))
 	@$(call run_suite,core,CORE)
