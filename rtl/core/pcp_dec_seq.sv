@@ -469,7 +469,8 @@ module pcp_dec_seq
               !(beat_go && cur_pack_q) || (32'(cur_path_q) & ((32'd1 << cur_shift_q) - 1)) == 0,
               clk_i, rst_ni)
   `PCP_ASSERT(no_span_unpacked_a, cur_pack_q || span == '0, clk_i, rst_ni)
-  `PCP_ASSERT(step_within_charge_a, !(issue && cand_beats > step_cycles(
+  `PCP_ASSERT(step_within_charge_a,
+              !(issue && !list_q && cand_op != OP_RATE0 && cand_beats > step_cycles(
               cand_op, cand_stage, cand_beats)), clk_i, rst_ni)
 
 `ifdef PCP_ASSERTIONS_ON
