@@ -474,9 +474,11 @@ class Bench {
       dut_->clk_i = 0;
       dut_->eval();
 
-      check_write(c, "rate-1", expect_rate1(c), dut_->rate1_bwr_o);
-      check_write(c, "leaf IF", expect_leaf_if(c), dut_->leaf_if_bwr_o);
-      if (started_) check_write(prev_, "REP-SPC", expect_repspc(prev_), dut_->repspc_bwr_o);
+      // the three writes of a cycle are one check
+      bool writes_ok = check_write(c, "rate-1", expect_rate1(c), dut_->rate1_bwr_o);
+      writes_ok &= check_write(c, "leaf IF", expect_leaf_if(c), dut_->leaf_if_bwr_o);
+      if (started_) writes_ok &= check_write(prev_, "REP-SPC", expect_repspc(prev_), dut_->repspc_bwr_o);
+      if (writes_ok) pass(c.group);
       for (const Update& u : c.updates) pending_.push_back({cycle_ + kRecordLat, c.group, false, u});
       check_tables();
 
@@ -563,7 +565,7 @@ class Bench {
   void pass(int group) { ++groups_[size_t(group)].passed; }
 
   template <class Port>
-  void check_write(const Cycle& c, const char* unit, const Write& want, const Port& port) {
+  bool check_write(const Cycle& c, const char* unit, const Write& want, const Port& port) {
     const int valid_l = int(get_bits(port, kBwr.valid_l, 1));
     const int valid_r = int(get_bits(port, kBwr.valid_r, 1));
     std::string bad;
@@ -599,11 +601,9 @@ class Bench {
                std::to_string(c.b[wrong_r]) + ")";
       }
     }
-    if (bad.empty()) {
-      pass(c.group);
-    } else {
-      fail(c.group, std::string(unit) + " write of " + c.what + ":" + bad);
-    }
+    if (bad.empty()) return true;
+    fail(c.group, std::string(unit) + " write of " + c.what + ":" + bad);
+    return false;
   }
 
   static std::string show(const SpcRecord& rec) {
