@@ -490,8 +490,10 @@ module pcp_dec_seq
       frames_all[k]  = k <= 32'(frames_q) && cur_beats_q != '0;
     end
     group          = 32'd1 << cur_shift_q;
-    beats_expected = cur_pack_q ? (32'(frames_q) + group) >> cur_shift_q :
-      (32'(frames_q) + 1) * 32'(cur_beats_q);
+    beats_expected = (32'(frames_q) + 1) * 32'(cur_beats_q);
+    if (cur_pack_q && cur_beats_q != '0) begin
+      beats_expected = (32'(frames_q) + group) >> cur_shift_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
