@@ -349,12 +349,13 @@ class Bench {
     return u.spc ? it->second.rec != u.rec : it->second.sign != u.sign;
   }
 
-  // an unpacked node in slot path: its beats in word order, back to back
-  void add_node(int group, int op, int stage, int path, const std::vector<int>& alpha) {
+  // an unpacked node in slot path: its beats in word order, back to back; a node cut short by an
+  // abort stops before its last beat and leaves no record
+  void add_node(int group, int op, int stage, int path, const std::vector<int>& alpha, int issued = -1) {
     const int half = 1 << (stage - 1);
     const int beats = std::max(1, half / kLanes);
     const int live = std::min(half, kLanes);
-    for (int w = 0; w < beats; ++w) {
+    for (int w = 0; w < (issued < 0 ? beats : std::min(issued, beats - 1)); ++w) {
       Cycle c;
       c.group = group;
       c.valid = true;
@@ -866,6 +867,47 @@ int main(int argc, char** argv) {
       for (int f = 0; f < frames; ++f) alpha.push_back(bench.alphas(stage, bench.below(kStyles)));
       bench.add_packed(group, op, stage, frames, alpha, 1 + bench.below(3));
       if (bench.below(2)) bench.add_node(group, op, stage, bench.below(kSlots), bench.alphas(stage, bench.below(kStyles)));
+    }
+    bench.run();
+  }
+
+  // records of one slot written in consecutive cycles, unpacked and packed
+  {
+    const int group = bench.open_group("one slot in consecutive cycles");
+    for (int round = 0; round < 200; ++round) {
+      const int op = bench.below(2) ? kOpRep : kOpSpc;
+      const int stage = bench.range(min_stage(op), std::min(kLanesLog2 + 1, kNMaxLog2));
+      const int slot = bench.below(kSlots);
+      const int repeats = 2 + bench.below(4);
+      for (int r = 0; r < repeats; ++r) {
+        if (stage <= kLanesLog2 && bench.below(2)) {
+          const int frames = 2 + bench.below(std::min(kFramesMax, frames_per_beat(stage)) - 1);
+          std::vector<std::vector<int>> alpha;
+          for (int f = 0; f < frames; ++f) alpha.push_back(bench.alphas(stage, bench.below(kStyles)));
+          bench.add_packed(group, op, stage, frames, alpha);
+        } else {
+          const int other = kOpRep + kOpSpc - op;
+          const int kind = (stage >= min_stage(other) && bench.below(3) == 0) ? other : op;
+          bench.add_node(group, kind, stage, slot, bench.alphas(stage, bench.below(kStyles)));
+        }
+      }
+      bench.add_idle(bench.below(3));
+    }
+    bench.run();
+  }
+
+  // nodes cut short before their last beat, then whole nodes of the same slot
+  {
+    const int group = bench.open_group("nodes cut short");
+    for (int round = 0; round < 100; ++round) {
+      const int op = ops[bench.below(5)];
+      if (max_stage(op) < kLanesLog2 + 2) continue;
+      const int stage = bench.range(kLanesLog2 + 2, std::min(max_stage(op), kLanesLog2 + 5));
+      const int slot = bench.below(kSlots);
+      bench.add_node(group, op, stage, slot, bench.alphas(stage, bench.below(kStyles)), 1 + bench.below(3));
+      bench.add_idle(bench.below(20));
+      bench.add_node(group, op, stage, slot, bench.alphas(stage, bench.below(kStyles)));
+      bench.add_idle(bench.below(3));
     }
     bench.run();
   }
