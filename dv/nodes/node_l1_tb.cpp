@@ -246,12 +246,6 @@ enum Style : int {
   kStyles
 };
 
-const char* style_name(int style) {
-  static const char* names[] = {"uniform",  "saturated", "small",      "equal magnitudes", "channel",
-                                "few weak", "zero",      "upper weak", "last beat weak"};
-  return names[style];
-}
-
 struct Group {
   std::string name;
   int passed = 0;
@@ -766,7 +760,9 @@ int main(int argc, char** argv) {
           if (stage > kLanesLog2) continue;
           const int frames = 2 + bench.below(kFramesMax - 1);
           std::vector<std::vector<int>> alpha;
-          for (int f = 0; f < frames; ++f) alpha.push_back(bench.alphas(stage, bench.below(2) ? style : bench.below(kStyles)));
+          for (int f = 0; f < frames; ++f) {
+            alpha.push_back(bench.alphas(stage, bench.below(2) ? style : bench.below(kStyles)));
+          }
           bench.add_packed(group, op, stage, frames, alpha);
         }
       }
@@ -866,7 +862,9 @@ int main(int argc, char** argv) {
       std::vector<std::vector<int>> alpha;
       for (int f = 0; f < frames; ++f) alpha.push_back(bench.alphas(stage, bench.below(kStyles)));
       bench.add_packed(group, op, stage, frames, alpha, 1 + bench.below(3));
-      if (bench.below(2)) bench.add_node(group, op, stage, bench.below(kSlots), bench.alphas(stage, bench.below(kStyles)));
+      if (bench.below(2)) {
+        bench.add_node(group, op, stage, bench.below(kSlots), bench.alphas(stage, bench.below(kStyles)));
+      }
     }
     bench.run();
   }
