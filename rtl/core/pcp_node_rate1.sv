@@ -34,5 +34,18 @@ module pcp_node_rate1
   end
 
   `PCP_ASSERT(rate1_stage_a, !bwr_o.valid_l || beat_c3_i.stage != '0, clk_i, rst_ni)
+  `PCP_ASSERT(
+    rate1_packed_beat_a,
+    !(bwr_o.valid_l && beat_c3_i.pack) || (beat_c3_i.stage <= stage_t'(LANES_LOG2) && beat_c3_i.word == '0 && 32'(beat_c3_i.span) < (2 * LANES) >> beat_c3_i.stage && 32'(beat_c3_i.path) + 32'(beat_c3_i.span) < L_MAX),
+    clk_i, rst_ni)
+  `PCP_ASSERT(rate1_unpacked_span_a, !(bwr_o.valid_l && !beat_c3_i.pack) || beat_c3_i.span == '0,
+              clk_i, rst_ni)
+
+  for (genvar m = 1; m <= LANES_LOG2; m++) begin : g_cover_stage
+    `PCP_COVER(
+      rate1_packed_stage_c,
+      bwr_o.valid_l && beat_c3_i.op == OP_RATE1 && beat_c3_i.pack && beat_c3_i.stage == stage_t'(m),
+      clk_i, rst_ni)
+  end
 
 endmodule
