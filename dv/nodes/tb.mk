@@ -31,6 +31,10 @@ $(NODES_BUILD)/%/l1/Vpcp_node_l1_tb: $(NODES_L1_DEPS)
 	@mkdir -p $(@D)
 	verilator $(call nodes_l1_flags,$*) --Mdir $(@D) -o Vpcp_node_l1_tb
 
+$(NODES_BUILD)/%/l1sim/Vpcp_node_l1_tb: $(NODES_L1_DEPS)
+	@mkdir -p $(@D)
+	$(SIM_VERILATE) $(call nodes_l1_flags,$*) --Mdir $(@D) -o Vpcp_node_l1_tb
+
 # state that reset does not clear starts random
 nodes_run = +seed=$(NODES_SEED) +verilator+rand+reset+2 +verilator+seed+$(NODES_SEED)
 
@@ -49,8 +53,9 @@ TEST_MODELS_test-nodes := $(foreach build,$(NODES_BUILDS),$(NODES_MODEL_$(build)
 test-nodes: $(if $(FAIL_FAST),,$(TEST_MODELS_test-nodes))
 	@$(call run_suite,nodes,NODES)
 
-test-nodes-sim: $(NODES_BUILD)/default/sim/Vpcp_node_list
+test-nodes-sim: $(NODES_BUILD)/default/sim/Vpcp_node_list $(NODES_BUILD)/default/l1sim/Vpcp_node_l1_tb
 	$< $(nodes_run) +quick
+	$(word 2,$^) $(nodes_run)
 
 TESTS += test-nodes
 .PHONY: test-nodes test-nodes-sim
