@@ -80,7 +80,8 @@ module pcp_abmem
     logic              rep;
     logic              spc;
     logic [IDX_W-1:0]  spc_mask;
-    path_t             path;
+    logic              pack;
+    path_t [LANES-1:0] lane_slot;
     logic [LANES-1:0]  lanes;
     reg_slots_t        slot_l;
     path_t             slot_r;
@@ -265,7 +266,15 @@ module pcp_abmem
     ctl_d.rep      = !list && (spine.tail == TAIL_REP);
     ctl_d.spc      = !list && (spine.tail == TAIL_SPC);
     ctl_d.spc_mask = (IDX_W'(1) << (32'(spine.lo) + 1)) - 1'b1;
-    ctl_d.path     = slot_q.path;
+
+    // slot of each lane, group k of a packed consumer of stage m on lanes k * 2^(m-1) and up
+    ctl_d.pack = ctl_d.valid && !cw_q1 && beat_c2_i.pack;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      ctl_d.lane_slot[j] = slot_q.path;
+      if (ctl_d.pack) begin
+        ctl_d.lane_slot[j] = slot_q.path | path_t'(j >> (beat_c2_i.stage - 1'b1));
+      end
+    end
     ctl_d.slot_l = slot_q.bl;
     ctl_d.slot_r = slot_q.br;
     for (int unsigned j = 0; j < LANES; j++) begin
@@ -342,6 +351,7 @@ module pcp_abmem
   logic [STAGES-1:0][LANES-1:0] bl_word;
   logic [STAGES-1:0][LANES-1:0] br_word;
   bwr_t                         bwr;
+  logic [SMALL_MAX:0][L_MAX-1:0] wr_slots;
 
   pcp_abmem_beta u_beta (
     .clk_i      (clk_i),
@@ -354,21 +364,40 @@ module pcp_abmem
     .rd_br_i    (rd_br),
     .reg_bl_i   (ctl_q.slot_l),
     .reg_br_i   (ctl_q.slot_r),
-    .reg_word_i (ctl_q.word),
-    .bl_word_o  (bl_word),
-    .br_word_o  (br_word),
-    .wr_list_i  (slots_log2),
-    .wr_slot_i  (wr_slot),
-    .bwr_i      (bwr)
+    .reg_word_i      (ctl_q.word),
+    .reg_pack_i      (ctl_q.pack),
+    .reg_lane_slot_i (ctl_q.lane_slot),
+    .bl_word_o       (bl_word),
+    .br_word_o       (br_word),
+    .wr_list_i       (slots_log2),
+    .wr_slot_i       (wr_slot),
+    .bwr_i           (bwr),
+    .wr_slots_o      (wr_slots)
   );
 
-  // xor of the spine, then the record of the last leaf of the reading slot
+  // xor of the spine, then the record of the last leaf of each lane's slot. A packed node lies
+  // within one word, so only the first group's record decides the word of the flip.
   logic [LANES-1:0] acc;
-  logic             rep_sign;
-  spc_rec_t         flip;
+  rep_tab_t         rep_tab;
+  spc_tab_t         spc_tab;
+  logic [LANES-1:0] rep_lane;
+  logic [LANES-1:0] flip_lane;
+  logic             flip_word;
 
-  assign rep_sign = ctl_q.cw ? cw_rep_q[ctl_q.path] : rep_sign_i[ctl_q.path];
-  assign flip     = ctl_q.cw ? cw_flip_q[ctl_q.path] : flip_i[ctl_q.path];
+  assign rep_tab   = ctl_q.cw ? cw_rep_q : rep_sign_i;
+  assign spc_tab   = ctl_q.cw ? cw_flip_q : flip_i;
+  assign flip_word = ctl_q.pack || ((ctl_q.word & word_t'(ctl_q.spc_mask >> LL))
+                                    == word_t'(spc_tab[ctl_q.lane_slot[0]].idx >> LL));
+
+  always_comb begin
+    for (int unsigned j = 0; j < LANES; j++) begin
+      spc_rec_t flip;
+      flip         = spc_tab[ctl_q.lane_slot[j]];
+      rep_lane[j]  = ctl_q.rep && rep_tab[ctl_q.lane_slot[j]];
+      flip_lane[j] = ctl_q.spc && flip.odd && flip_word
+                     && (((IDX_W'(j) ^ flip.idx) & ctl_q.spc_mask & IDX_W'(LANES - 1)) == '0);
+    end
+  end
 
   always_comb begin
     acc = '0;
@@ -382,18 +411,7 @@ module pcp_abmem
         end
       end
     end
-    if (ctl_q.rep && rep_sign) begin
-      acc = ~acc;
-    end
-    if (ctl_q.spc && flip.odd
-        && ((ctl_q.word & word_t'(ctl_q.spc_mask >> LL)) == word_t'(flip.idx >> LL))) begin
-      for (int unsigned j = 0; j < LANES; j++) begin
-        if (((IDX_W'(j) ^ flip.idx) & ctl_q.spc_mask & IDX_W'(LANES - 1)) == '0) begin
-          acc[j] = !acc[j];
-        end
-      end
-    end
-    acc = acc ^ ctl_q.decided;
+    acc = acc ^ rep_lane ^ flip_lane ^ ctl_q.decided;
   end
 
   assign beta_o = acc;
@@ -452,7 +470,8 @@ module pcp_abmem
   assign list_size  = 32'(1) << slots_log2;
 
   assign beat_inside = !(slots_on && beat_c3_i.valid)
-                       || (32'(beat_c3_i.path) < list_size && 32'(beat_c3_i.rd_slot) < list_size);
+                       || (32'(beat_c3_i.path) + 32'(beat_c3_i.span) < list_size
+                           && 32'(beat_c3_i.rd_slot) < list_size);
 
   // alpha words of a slot lie in its own region of the half banks
   logic [31:0] read_base;
@@ -483,7 +502,7 @@ module pcp_abmem
   end
 
   assign beta_write_inside = !(slots_on && (bwr.valid_l || bwr.valid_r))
-                             || 32'(wr_slot) < list_size;
+                             || 32'(wr_slot) + 32'(bwr.span) < list_size;
 
   // node decoders write in the c3 cycle of their own beat, so the beat names the path
   assign node_write_own = !(list_on && (bwr_i.valid_l || bwr_i.valid_r)) || (beat_c3_i.valid
@@ -507,6 +526,99 @@ module pcp_abmem
   `PCP_ASSERT(list_beta_write_inside_a, beta_write_inside, clk_i, rst_ni)
   `PCP_ASSERT(list_node_write_own_path_a, node_write_own, clk_i, rst_ni)
   `PCP_ASSERT(list_rec_slot_of_leaf_a, rec_slot_of_leaf, clk_i, rst_ni)
+
+  // A packed beat reads and writes slots path to path + span, group k in slot path + k. Slots
+  // and groups are counted here apart from the lane selects above.
+  logic [31:0]      pack_group_log2;
+  logic [L_MAX-1:0] write_slots;
+  logic             pack_write_own;
+  logic             pack_node_write_own;
+  path_t            pack_path_q;
+  path_t            pack_span_q;
+  stage_t           pack_stage_q;
+  logic             lane_slots_own;
+  logic             pack_rec_other_group;
+
+  assign pack_group_log2 = 32'(LL) - 32'(bwr.stage);
+
+  always_comb begin
+    write_slots = '0;
+    for (int unsigned k = 0; k < L_MAX; k++) begin
+      if (k <= 32'(bwr.span) && 32'(bwr.path) + k < L_MAX) begin
+        write_slots[32'(bwr.path)+k] = 1'b1;
+      end
+    end
+    pack_write_own = !(bwr.pack && (bwr.valid_l || bwr.valid_r))
+                     || (bwr.stage <= stage_t'(SMALL_MAX) && wr_slots[bwr.stage] == write_slots
+                         && 32'(bwr.span) < (32'(1) << pack_group_log2)
+                         && (32'(bwr.path) & ((32'(1) << pack_group_log2) - 1)) == 0);
+  end
+
+  // REP-SPC writes in c4 of its beat, the other node decoders in c3
+  assign pack_node_write_own = !(bwr_i.pack && (bwr_i.valid_l || bwr_i.valid_r))
+                               || (beat_c3_i.valid && beat_c3_i.pack
+                                   && beat_c3_i.op inside {OP_RATE1, OP_SPC, OP_LEAF_IF}
+                                   && bwr_i.path == beat_c3_i.path && bwr_i.span == beat_c3_i.span)
+                               || (beat_c4_i.valid && beat_c4_i.pack && beat_c4_i.op == OP_REPSPC
+                                   && bwr_i.path == beat_c4_i.path && bwr_i.span == beat_c4_i.span);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_path_q  <= '0;
+      pack_span_q  <= '0;
+      pack_stage_q <= '0;
+    end else begin
+      pack_path_q  <= beat_c2_i.path;
+      pack_span_q  <= beat_c2_i.span;
+      pack_stage_q <= beat_c2_i.stage;
+    end
+  end
+
+  // every lane of group k up to span of a packed consumer takes the slot and record of path + k
+  always_comb begin
+    lane_slots_own       = 1'b1;
+    pack_rec_other_group = 1'b0;
+    for (int unsigned j = 0; j < LANES; j++) begin
+      if ((j >> (32'(pack_stage_q) - 1)) <= 32'(pack_span_q)
+          && 32'(ctl_q.lane_slot[j]) != 32'(pack_path_q) + (j >> (32'(pack_stage_q) - 1))) begin
+        lane_slots_own = 1'b0;
+      end
+      if ((j >> (32'(pack_stage_q) - 1)) != 0 && (j >> (32'(pack_stage_q) - 1)) <= 32'(pack_span_q)
+          && (rep_lane[j] || flip_lane[j])) begin
+        pack_rec_other_group = 1'b1;
+      end
+    end
+  end
+
+  `PCP_ASSERT(pack_beta_write_slots_a, pack_write_own, clk_i, rst_ni)
+  `PCP_ASSERT(pack_node_write_own_beat_a, pack_node_write_own, clk_i, rst_ni)
+  `PCP_ASSERT(pack_consumer_slots_a, !(ctl_q.valid && ctl_q.pack) || lane_slots_own, clk_i, rst_ni)
+  `PCP_ASSERT(
+    pack_consumer_stage_a,
+    !(ctl_q.valid && ctl_q.pack) || (pack_stage_q >= stage_t'(2) && pack_stage_q <= stage_t'(LL)),
+    clk_i, rst_ni)
+  `PCP_ASSERT(pack_only_at_one_path_a, !((ctl_q.valid && ctl_q.pack) || bwr.pack) || !list_on,
+              clk_i, rst_ni)
+  `PCP_COVER(pack_rec_other_group_c, ctl_q.valid && ctl_q.pack && pack_rec_other_group, clk_i,
+             rst_ni)
+  `PCP_COVER(pack_rep_applied_c, ctl_q.valid && ctl_q.pack && ctl_q.rep && rep_lane != '0, clk_i,
+             rst_ni)
+  `PCP_COVER(pack_flip_applied_c, ctl_q.valid && ctl_q.pack && ctl_q.spc && flip_lane != '0, clk_i,
+             rst_ni)
+  `PCP_COVER(
+    pack_flip_partial_c,
+    ctl_q.valid && ctl_q.pack && ctl_q.spc && flip_lane != '0 && pack_span_q != '0 && !pack_rec_other_group,
+    clk_i, rst_ni)
+  for (genvar m = 2; m <= LL; m++) begin : g_pack_cover
+    `PCP_COVER(pack_consumer_read_c,
+               ctl_q.valid && ctl_q.pack && pack_stage_q == stage_t'(m) && pack_span_q != '0
+               && ctl_q.en_l != '0,
+               clk_i, rst_ni)
+    `PCP_COVER(pack_consumer_write_c,
+               bwr.pack && bwr.valid_l && beat_c3_i.op == OP_G && bwr.stage == stage_t'(m - 1)
+               && bwr.span != '0,
+               clk_i, rst_ni)
+  end
   `PCP_ASSERT(cw_rank_inside_a, !cw_rd_en_i || 32'(cw_rank_i) < (32'(1) << cw_slots_q), clk_i,
               rst_ni)
 
@@ -537,11 +649,15 @@ module pcp_abmem
   always_comb begin
     bl_written_d = attempt_start ? '0 : bl_written_q;
     br_written_d = attempt_start ? '0 : br_written_q;
-    if (bwr.valid_l) begin
-      bl_written_d[wr_slot][bwr.stage] = 1'b1;
-    end
-    if (bwr.valid_r) begin
-      br_written_d[wr_slot][bwr.stage] = 1'b1;
+    for (int unsigned p = 0; p < L_MAX; p++) begin
+      if (bwr.stage <= stage_t'(SMALL_MAX) ? wr_slots[bwr.stage][p] : wr_slot == path_t'(p)) begin
+        if (bwr.valid_l) begin
+          bl_written_d[p][bwr.stage] = 1'b1;
+        end
+        if (bwr.valid_r) begin
+          br_written_d[p][bwr.stage] = 1'b1;
+        end
+      end
     end
   end
 
@@ -582,8 +698,18 @@ module pcp_abmem
     br_seen = ctl_q.cw ? ((cw_latch_q != '0) ? cw_br_before_q : cw_br_written_q) : br_written_q;
     reg_read_written = 1'b1;
     for (int unsigned s = 0; s <= SMALL_MAX; s++) begin
-      reg_read_written = reg_read_written && !(ctl_q.en_l[s] && !bl_seen[ctl_q.slot_l[s]][s])
-                         && !(ctl_q.en_r[s] && !br_seen[ctl_q.slot_r][s]);
+      if (ctl_q.pack) begin
+        for (int unsigned k = 0; k < L_MAX; k++) begin
+          if (k <= 32'(pack_span_q) && 32'(pack_path_q) + k < L_MAX) begin
+            reg_read_written = reg_read_written
+                               && !(ctl_q.en_l[s] && !bl_seen[32'(pack_path_q)+k][s])
+                               && !(ctl_q.en_r[s] && !br_seen[32'(pack_path_q)+k][s]);
+          end
+        end
+      end else begin
+        reg_read_written = reg_read_written && !(ctl_q.en_l[s] && !bl_seen[ctl_q.slot_l[s]][s])
+                           && !(ctl_q.en_r[s] && !br_seen[ctl_q.slot_r][s]);
+      end
     end
   end
 

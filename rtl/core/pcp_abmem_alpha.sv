@@ -28,8 +28,29 @@ module pcp_abmem_alpha
   input  llr_vec_t  res_q_i
 );
 
+  localparam int unsigned LL = LANES_LOG2;
+
   function automatic int unsigned areg_off(input int unsigned stage);
     return (1 << stage) - 2;
+  endfunction
+
+  // slot of group k of a packed beat whose first slot is base, 2^group_log2 groups a beat
+  function automatic path_t group_slot(input path_t base, input int unsigned group_log2,
+                                       input path_t group);
+    if (group_log2 >= PATH_W) begin
+      return group;
+    end
+    return ((base >> group_log2) << group_log2) | group;
+  endfunction
+
+  // slot p of a packed write, at 2^group_log2 groups a beat
+  function automatic logic group_of_beat(input int unsigned slot, input path_t path,
+                                         input path_t span, input int unsigned group_log2);
+    int unsigned group;
+    logic        same_beat;
+    group     = (group_log2 >= PATH_W) ? slot : slot % (1 << group_log2);
+    same_beat = (group_log2 >= PATH_W) || ((slot >> group_log2) == (32'(path) >> group_log2));
+    return same_beat && (group <= 32'(span));
   endfunction
 
   // alpha half banks, the sequencer folds the slot into both addresses
@@ -72,13 +93,37 @@ module pcp_abmem_alpha
     end
   end
 
+  // slots written by the beat, per child stage: the own slot, or one slot per group when packed
+  logic [SMALL_MAX:1][L_MAX-1:0] wr_slots;
+
+  always_comb begin
+    wr_slots = '0;
+    for (int unsigned s = 1; s <= SMALL_MAX; s++) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (beat_c3_i.pack) begin
+          wr_slots[s][p] = (s + 1 <= LL) &&
+            group_of_beat(p, beat_c3_i.path, beat_c3_i.span, LL - s);
+        end else begin
+          wr_slots[s][p] = (wr_slot == path_t'(p));
+        end
+      end
+    end
+  end
+
+  // group k of a packed beat takes lanes k * 2^s and up of the result
   always_ff @(posedge clk_i) begin
     if (beat_c3_i.valid && beat_c3_i.wr_reg) begin
       for (int unsigned s = 1; s <= SMALL_MAX; s++) begin
         if (beat_c3_i.stage == stage_t'(s + 1)) begin
-          for (int unsigned e = 0; e < (1 << s); e++) begin
-            if ((1 << s) <= LANES || (e / LANES) == 32'(beat_c3_i.word)) begin
-              areg_q[wr_slot][areg_off(s)+e] <= res_i[e%LANES];
+          for (int unsigned p = 0; p < L_MAX; p++) begin
+            if (wr_slots[s][p]) begin
+              for (int unsigned e = 0; e < (1 << s); e++) begin
+                if (beat_c3_i.pack) begin
+                  areg_q[p][areg_off(s)+e] <= res_i[((p<<s)+e)%LANES];
+                end else if ((1 << s) <= LANES || (e / LANES) == 32'(beat_c3_i.word)) begin
+                  areg_q[p][areg_off(s)+e] <= res_i[e%LANES];
+                end
+              end
             end
           end
         end
@@ -86,6 +131,8 @@ module pcp_abmem_alpha
     end
   end
 
+  // Lanes above the first group read only in a packed beat. Their slot keeps the low bits of
+  // its group, so each such lane selects among the slots of one group position.
   always_comb begin
     reg_a_o = '0;
     reg_b_o = '0;
@@ -99,6 +146,13 @@ module pcp_abmem_alpha
                 reg_b_o[j] = areg_q[rd_slot_q][areg_off(s)+(1<<(s-1))+w*LANES+j];
               end
             end
+          end else if (s <= LL && beat_c3_i.pack && (j >> (s - 1)) < L_MAX) begin
+            reg_a_o[j] = areg_q[group_slot(
+                rd_slot_q, LL + 1 - s, path_t'(j >> (s - 1))
+            )][areg_off(s)+j%(1<<(s-1))];
+            reg_b_o[j] = areg_q[group_slot(
+                rd_slot_q, LL + 1 - s, path_t'(j >> (s - 1))
+            )][areg_off(s)+(1<<(s-1))+j%(1<<(s-1))];
           end
         end
       end
@@ -126,5 +180,64 @@ module pcp_abmem_alpha
              beat_c3_i.valid && beat_c3_i.src == SRC_REG && 32'(rd_slot_q) >= 16, clk_i, rst_ni)
   `PCP_COVER(areg_write_high_slot_c, beat_c3_i.valid && beat_c3_i.wr_reg && 32'(wr_slot) >= 16,
              clk_i, rst_ni)
+
+`ifdef PCP_ASSERTIONS_ON
+  // A packed beat reads and writes slots path to path + span, group k in slot path + k, and
+  // nothing else. The slots are counted here apart from the selects above.
+  logic [L_MAX-1:0] beat_slots;
+  logic             read_groups_own;
+  logic             write_groups_own;
+
+  always_comb begin
+    beat_slots = '0;
+    for (int unsigned k = 0; k < L_MAX; k++) begin
+      if (k <= 32'(beat_c3_i.span) && 32'(beat_c3_i.path) + k < L_MAX) begin
+        beat_slots[32'(beat_c3_i.path)+k] = 1'b1;
+      end
+    end
+
+    read_groups_own = (rd_slot_q == beat_c3_i.path);
+    for (int unsigned s = 1; s <= LL; s++) begin
+      for (int unsigned k = 1; k < L_MAX && k < (LANES >> (s - 1)); k++) begin
+        if (beat_c3_i.stage == stage_t'(s) && k <= 32'(beat_c3_i.span) && 32'(group_slot(
+            rd_slot_q, LL + 1 - s, path_t'(k)
+          )) != 32'(beat_c3_i.path) + k) begin
+          read_groups_own = 1'b0;
+        end
+      end
+    end
+
+    write_groups_own = 1'b1;
+    for (int unsigned s = 1; s <= SMALL_MAX; s++) begin
+      if (beat_c3_i.stage == stage_t'(s + 1) && wr_slots[s] != beat_slots) begin
+        write_groups_own = 1'b0;
+      end
+    end
+  end
+
+  `PCP_ASSERT(pack_areg_read_slots_a,
+              !(beat_c3_i.valid && beat_c3_i.pack && beat_c3_i.src == SRC_REG) || read_groups_own,
+              clk_i, rst_ni)
+  `PCP_ASSERT(pack_areg_write_slots_a,
+              !(beat_c3_i.valid && beat_c3_i.pack && beat_c3_i.wr_reg) || write_groups_own, clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    pack_no_sram_a,
+    !(beat_c3_i.valid && beat_c3_i.pack && (beat_c3_i.wr_sram || beat_c3_i.src == SRC_SRAM)),
+    clk_i, rst_ni)
+
+  for (genvar s = 1; s <= LL; s++) begin : g_pack_cover
+    `PCP_COVER(pack_areg_read_c,
+               beat_c3_i.valid && beat_c3_i.pack && beat_c3_i.src == SRC_REG
+               && beat_c3_i.stage == stage_t'(s) && beat_c3_i.span != '0,
+               clk_i, rst_ni)
+    if (s >= 2) begin : g_write
+      `PCP_COVER(pack_areg_write_c,
+                 beat_c3_i.valid && beat_c3_i.pack && beat_c3_i.wr_reg
+                 && beat_c3_i.stage == stage_t'(s) && beat_c3_i.span != '0,
+                 clk_i, rst_ni)
+    end
+  end
+`endif
 
 endmodule

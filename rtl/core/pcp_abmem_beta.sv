@@ -23,14 +23,19 @@ module pcp_abmem_beta
   input  word_t                         reg_word_i,
   // verilator lint_on UNUSEDSIGNAL
 
+  // a packed read takes the slot of each lane's group at every register stage
+  input  logic                          reg_pack_i,
+  input  path_t [LANES-1:0]             reg_lane_slot_i,
+
   // one word of every stage in c3, register stages by logical stage, sram stages by bank
   output logic [STAGES-1:0][LANES-1:0]  bl_word_o,
   output logic [STAGES-1:0][LANES-1:0]  br_word_o,
 
-  // partial sums into the slot of the writing path
+  // partial sums into the slot of the writing path, or per group of a packed write
   input  list_log2_t                    wr_list_i,
   input  path_t                         wr_slot_i,
-  input  bwr_t                          bwr_i
+  input  bwr_t                          bwr_i,
+  output logic [SMALL_MAX:0][L_MAX-1:0] wr_slots_o
 );
 
   localparam int unsigned SRAM_MIN = SMALL_MAX + 1;
@@ -38,6 +43,16 @@ module pcp_abmem_beta
 
   function automatic int unsigned breg_off(input int unsigned stage);
     return (1 << stage) - 1;
+  endfunction
+
+  // slot p of a packed write, at 2^group_log2 groups a beat
+  function automatic logic group_of_beat(input int unsigned slot, input path_t path,
+                                         input path_t span, input int unsigned group_log2);
+    int unsigned group;
+    logic        same_beat;
+    group     = (group_log2 >= PATH_W) ? slot : slot % (1 << group_log2);
+    same_beat = (group_log2 >= PATH_W) || ((slot >> group_log2) == (32'(path) >> group_log2));
+    return same_beat && (group <= 32'(span));
   endfunction
 
   // a word of one slot's logical stage in the bank that holds it, slot bits above the word
@@ -123,16 +138,43 @@ module pcp_abmem_beta
   logic [BREG_BITS-1:0] bl_reg_q [L_MAX];
   logic [BREG_BITS-1:0] br_reg_q [L_MAX];
 
+  // slots a write reaches, per stage: the own slot, or one slot per group when packed
+  always_comb begin
+    wr_slots_o = '0;
+    for (int unsigned s = 0; s <= SMALL_MAX; s++) begin
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (bwr_i.stage == stage_t'(s) && (bwr_i.valid_l || bwr_i.valid_r)) begin
+          if (bwr_i.pack) begin
+            wr_slots_o[s][p] = (s < LL) && group_of_beat(p, bwr_i.path, bwr_i.span, LL - s);
+          end else begin
+            wr_slots_o[s][p] = (wr_slot_i == path_t'(p));
+          end
+        end
+      end
+    end
+  end
+
+  // group k of a packed write takes lanes k * 2^s and up
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s <= SMALL_MAX && s < STAGES; s++) begin
-      for (int unsigned e = 0; e < (1 << s); e++) begin
-        if (bwr_i.stage == stage_t'(s)
-            && ((1 << s) <= LANES || (e / LANES) == 32'(bwr_i.word))) begin
-          if (bwr_i.valid_l) begin
-            bl_reg_q[wr_slot_i][breg_off(s)+e] <= bwr_i.data_l[e%LANES];
-          end
-          if (bwr_i.valid_r) begin
-            br_reg_q[wr_slot_i][breg_off(s)+e] <= bwr_i.data_r[e%LANES];
+      for (int unsigned p = 0; p < L_MAX; p++) begin
+        if (wr_slots_o[s][p]) begin
+          for (int unsigned e = 0; e < (1 << s); e++) begin
+            if (bwr_i.pack) begin
+              if (bwr_i.valid_l) begin
+                bl_reg_q[p][breg_off(s)+e] <= bwr_i.data_l[((p<<s)+e)%LANES];
+              end
+              if (bwr_i.valid_r) begin
+                br_reg_q[p][breg_off(s)+e] <= bwr_i.data_r[((p<<s)+e)%LANES];
+              end
+            end else if ((1 << s) <= LANES || (e / LANES) == 32'(bwr_i.word)) begin
+              if (bwr_i.valid_l) begin
+                bl_reg_q[p][breg_off(s)+e] <= bwr_i.data_l[e%LANES];
+              end
+              if (bwr_i.valid_r) begin
+                br_reg_q[p][breg_off(s)+e] <= bwr_i.data_r[e%LANES];
+              end
+            end
           end
         end
       end
@@ -149,7 +191,18 @@ module pcp_abmem_beta
     assign stage_l = bl_reg_q[reg_bl_i[s]][breg_off(s)+:SIZE];
     assign stage_r = br_reg_q[reg_br_i][breg_off(s)+:SIZE];
 
-    if (SIZE <= LANES) begin : g_repeat
+    if (4 * SIZE <= LANES) begin : g_pack
+      // a packed consumer of stage m reads stages up to m - 2, and m is at most LANES_LOG2
+      for (genvar j = 0; j < LANES; j++) begin : g_lane
+        logic pack_l;
+        logic pack_r;
+
+        assign pack_l          = bl_reg_q[reg_lane_slot_i[j]][breg_off(s)+j%SIZE];
+        assign pack_r          = br_reg_q[reg_lane_slot_i[j]][breg_off(s)+j%SIZE];
+        assign bl_word_o[s][j] = reg_pack_i ? pack_l : stage_l[j%SIZE];
+        assign br_word_o[s][j] = reg_pack_i ? pack_r : stage_r[j%SIZE];
+      end
+    end else if (SIZE <= LANES) begin : g_repeat
       for (genvar j = 0; j < LANES; j++) begin : g_lane
         assign bl_word_o[s][j] = stage_l[j%SIZE];
         assign br_word_o[s][j] = stage_r[j%SIZE];
@@ -203,6 +256,14 @@ module pcp_abmem_beta
   `PCP_COVER(beta_top_write_l32_c,
              wr_list_i == list_log2_t'(5) && bwr_i.valid_r && 32'(bwr_i.stage) == STAGES - 1 - 5,
              clk_i, rst_ni)
+  `PCP_ASSERT(beta_pack_write_regs_a,
+              !(bwr_i.pack && (bwr_i.valid_l || bwr_i.valid_r)) || 32'(bwr_i.stage) < LL, clk_i,
+              rst_ni)
+  for (genvar s = 0; s < LL; s++) begin : g_pack_cover
+    `PCP_COVER(beta_pack_write_c,
+               bwr_i.pack && bwr_i.valid_l && bwr_i.stage == stage_t'(s) && bwr_i.span != '0, clk_i,
+               rst_ni)
+  end
   `PCP_COVER(
     beta_reg_write_high_slot_c,
     (bwr_i.valid_l || bwr_i.valid_r) && bwr_i.stage <= stage_t'(SMALL_MAX) && 32'(wr_slot_i) >= 16,
