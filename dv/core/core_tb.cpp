@@ -532,7 +532,11 @@ class Bench {
         if (first < 0) first = length;
         ++errors;
       }
-      if (errors) {
+      if (errors && job.frames > 1) {
+        r.ok = false;
+        std::printf("  %s: frame %zu of %d: %d codeword bits differ, first at %d\n", job.name.c_str(), rank,
+                    job.frames, errors, first);
+      } else if (errors) {
         r.ok = false;
         std::printf("  %s: attempt %d, rank %zu of %zu (metric %u): %d codeword bits differ, first at %d\n",
                     job.name.c_str(), k + 1, rank, attempt.ranks.size(),
@@ -2028,6 +2032,44 @@ void run_packed(Bench& bench, Suite& suite, bool quick) {
       std::vector<Result> results = bench.run(jobs, watchdog_for(jobs), true, false);
       suite.tally(jobs, results, true);
     }
+  }
+
+  // packed jobs of any frame count and single-frame jobs back to back, codeword reads held back
+  {
+    std::vector<Job> jobs;
+    const int count = quick ? 16 : 40;
+    for (int i = 0; i < count; ++i) {
+      const bool packed = i % 3 != 2;
+      const int list = packed ? 1 : 1 << rng.below(4);
+      const int top = std::min(kNMaxLog2 - 1, list == 1 ? 12 : list_n_max(list));
+      const int n = kNMinLog2 + int(rng.below(uint32_t(top - kNMinLog2 + 1)));
+      const std::vector<uint8_t> frozen = random_mask(rng, n, rng.below(257));
+      const std::string name = "mixed back to back " + std::to_string(i) + " n=" + std::to_string(n);
+      Job job;
+      if (packed) {
+        const int most = std::min(pcp::FRAMES_MAX, 1 << (kNMaxLog2 - n));
+        const int f = 2 + int(rng.below(uint32_t(most - 1)));
+        job = suite.make_packed(rng, name, n, frozen, random_frames(rng, n, f, -1));
+      } else {
+        job = suite.make(rng, name + " L=" + std::to_string(list), n, frozen, random_llrs(rng, n, int(rng.below(4))),
+                         list);
+      }
+      job.read_delay = rng.below(3) == 0 ? int(rng.below(1500)) : 0;
+      job.solo = false;
+      jobs.push_back(job);
+    }
+    // a packed job passed through keeps its place in the order
+    jobs[4].status = kStInvalid;
+    uint64_t watchdog = watchdog_for(jobs);
+    for (const auto& job : jobs) watchdog += uint64_t(job.read_delay);
+    std::vector<Result> results = bench.run(jobs, watchdog, true, false);
+    suite.tally(jobs, results, false);
+    int held = 0;
+    for (size_t i = 0; i < jobs.size(); ++i) {
+      held += jobs[i].frames > 1 && results[i].status == kStOk && results[i].cycles > jobs[i].table_bound;
+    }
+    suite.reached(held > 0, "mixed back to back: no packed job waited for a codeword release",
+                  "mixed back to back: " + std::to_string(held) + " packed jobs waited for a codeword release");
   }
 
   // a job behind one whose codeword the selector still holds, packed on either side
