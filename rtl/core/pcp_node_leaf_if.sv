@@ -17,13 +17,15 @@ module pcp_node_leaf_if
   output bwr_t      bwr_o
 );
 
-  llr_vec_t         left;
+  logic [LANES-1:0] left;
   logic [LANES-1:0] frame_lanes;
 
-  // the information bit is the hard decision of f, the frozen bit is zero
+  // The information bit is the hard decision of f, the frozen bit is zero. That decision is the
+  // xor of the operand signs, except that f is zero (a positive decision) when either is zero.
   always_comb begin
     for (int unsigned j = 0; j < LANES; j++) begin
-      left[j]        = f_llr(opnd_a_i[j], opnd_b_i[j]);
+      left[j]        = (opnd_a_i[j][ALPHA_W-1] ^ opnd_b_i[j][ALPHA_W-1]) && opnd_a_i[j] != '0
+                       && opnd_b_i[j] != '0;
       frame_lanes[j] = beat_c3_i.pack ? (j <= 32'(beat_c3_i.span)) : (j == 0);
     end
   end
@@ -36,7 +38,7 @@ module pcp_node_leaf_if
     bwr_o.valid_l = beat_c3_i.valid && (beat_c3_i.op == OP_LEAF_IF);
     bwr_o.stage   = '0;
     for (int unsigned j = 0; j < LANES; j++) begin
-      bwr_o.data_l[j] = frame_lanes[j] && left[j][ALPHA_W-1];
+      bwr_o.data_l[j] = frame_lanes[j] && left[j];
     end
   end
 

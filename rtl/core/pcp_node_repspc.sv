@@ -79,32 +79,44 @@ module pcp_node_repspc
     end
   end
 
-  // c4: single parity check of each right half
-  logic [HALF-1:0]    spc [GROUPS];
-  logic [GROUPS-1:0]  group_on;
-  logic [GROUPS-1:0]  group_odd;
+  // c4: single parity check of each right half under either decision, then the select
+  logic [HALF-1:0]   spc [GROUPS];
+  logic [GROUPS-1:0] group_on;
+  logic [GROUPS-1:0] group_odd;
+
+  function automatic logic [HALF-1:0] parity_check(input logic [HALF-1:0] hard,
+                                                   input logic [HALF-1:0][ALPHA_W-1:0] mag);
+    logic [1:0]      weak_low;
+    logic [1:0]      weak_high;
+    logic [1:0]      weakest;
+    logic [HALF-1:0] bits;
+
+    weak_low  = (mag[1] < mag[0]) ? 2'd1 : 2'd0;
+    weak_high = (mag[3] < mag[2]) ? 2'd3 : 2'd2;
+    weakest   = (mag[weak_high] < mag[weak_low]) ? weak_high : weak_low;
+    bits      = hard;
+    if (^hard) begin
+      bits[weakest] = ~bits[weakest];
+    end
+    return bits;
+  endfunction
 
   always_comb begin
-    logic [HALF-1:0]    hard;
-    logic [ALPHA_W-1:0] mag [HALF];
-    logic [1:0]         weak_low;
-    logic [1:0]         weak_high;
-    logic [1:0]         weakest;
+    logic [HALF-1:0]              hard_zero;
+    logic [HALF-1:0]              hard_one;
+    logic [HALF-1:0][ALPHA_W-1:0] mag_zero;
+    logic [HALF-1:0][ALPHA_W-1:0] mag_one;
 
     for (int unsigned g = 0; g < GROUPS; g++) begin
       for (int unsigned i = 0; i < HALF; i++) begin
-        hard[i] = rep_q[g] ? hard_one_q[HALF*g+i] : hard_zero_q[HALF*g+i];
-        mag[i]  = rep_q[g] ? mag_one_q[HALF*g+i] : mag_zero_q[HALF*g+i];
+        hard_zero[i] = hard_zero_q[HALF*g+i];
+        hard_one[i]  = hard_one_q[HALF*g+i];
+        mag_zero[i]  = mag_zero_q[HALF*g+i];
+        mag_one[i]   = mag_one_q[HALF*g+i];
       end
-      weak_low     = (mag[1] < mag[0]) ? 2'd1 : 2'd0;
-      weak_high    = (mag[3] < mag[2]) ? 2'd3 : 2'd2;
-      weakest      = (mag[weak_high] < mag[weak_low]) ? weak_high : weak_low;
-      group_odd[g] = ^hard;
-      spc[g]       = hard;
-      if (group_odd[g]) begin
-        spc[g][weakest] = ~spc[g][weakest];
-      end
-      group_on[g] = 32'(g) <= (pack_q ? 32'(span_q) : 0);
+      spc[g]       = rep_q[g] ? parity_check(hard_one, mag_one) : parity_check(hard_zero, mag_zero);
+      group_odd[g] = rep_q[g] ? ^hard_one : ^hard_zero;
+      group_on[g]  = 32'(g) <= (pack_q ? 32'(span_q) : 0);
     end
   end
 
