@@ -347,6 +347,10 @@ class Bench {
       }
 
       if (take_in) {
+        if (trace_) {
+          std::printf("  cycle %" PRIu64 ": %s taken\n", cycle_, jobs[next_in].name.c_str());
+          std::fflush(stdout);
+        }
         decoding = next_in;
         taken_at = int64_t(cycle_);
         rec_job_ = &jobs[next_in];
@@ -358,6 +362,8 @@ class Bench {
     return results;
   }
 
+  // +trace names each job as the core takes it, so that an assertion can be placed
+  void set_trace(bool on) { trace_ = on; }
   uint64_t last_run_cycles() const { return last_run_cycles_; }
   uint64_t held_back() const { return held_back_; }
   uint64_t early_starts() const { return early_starts_; }
@@ -575,6 +581,7 @@ class Bench {
     dut_->clk_i = 1;
     dut_->eval();
     ++cycle_;
+    ctx_->time(cycle_);
 
     // registered memories, RAM_RD_LAT = 2, junk when nothing was read
     rec_pipe_[1] = rec_pipe_[0];
@@ -603,6 +610,7 @@ class Bench {
   pcp::Rng rng_;
   uint64_t cycle_ = 0;
   uint64_t last_run_cycles_ = 0;
+  bool trace_ = false;
   uint64_t held_back_ = 0;
   uint64_t early_starts_ = 0;
   const Job* rec_job_ = nullptr;
@@ -2124,17 +2132,20 @@ int main(int argc, char** argv) {
   bool long_only = false;
   bool fail_fast = false;
   bool packed = false;
+  bool trace = false;
   for (int i = 1; i < argc; ++i) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
     if (std::strcmp(argv[i], "+quick") == 0) quick = true;
     if (std::strcmp(argv[i], "+part=long") == 0) long_only = true;
     if (std::strcmp(argv[i], "+fail_fast") == 0) fail_fast = true;
     if (std::strcmp(argv[i], "+packed") == 0) packed = true;
+    if (std::strcmp(argv[i], "+trace") == 0) trace = true;
   }
   std::printf("core: lanes %d, n max %d, seed %" PRIu64 "%s\n", kLanes, 1 << kNMaxLog2, seed,
               packed ? ", packed jobs only" : long_only ? ", lists of 16 and 32 paths only" : "");
 
   Bench bench(seed);
+  bench.set_trace(trace);
   Suite suite;
   suite.fail_fast = fail_fast;
 
