@@ -597,8 +597,10 @@ module pcp_abmem
     pack_consumer_stage_a,
     !(ctl_q.valid && ctl_q.pack) || (pack_stage_q >= stage_t'(2) && pack_stage_q <= stage_t'(LL)),
     clk_i, rst_ni)
-  `PCP_ASSERT(pack_only_at_one_path_a, !((ctl_q.valid && ctl_q.pack) || bwr.pack) || !list_on,
-              clk_i, rst_ni)
+  `PCP_ASSERT(
+    pack_only_at_one_path_a,
+    !((ctl_q.valid && ctl_q.pack) || (bwr.pack && (bwr.valid_l || bwr.valid_r))) || !list_on,
+    clk_i, rst_ni)
   `PCP_COVER(pack_rec_other_group_c, ctl_q.valid && ctl_q.pack && pack_rec_other_group, clk_i,
              rst_ni)
   `PCP_COVER(pack_rep_applied_c, ctl_q.valid && ctl_q.pack && ctl_q.rep && rep_lane != '0, clk_i,
@@ -624,10 +626,11 @@ module pcp_abmem
 
   // every slot that a beta read names holds data written in the current attempt, tracked per
   // slot, kind and logical stage, so a survivor left pointing at its own unwritten slot is caught.
-  // An attempt starts with the one root step that is not a g step. Bank reads in c1 and register
-  // reads in c3 see the writes of earlier cycles, and codeword reads see the state at the latch.
-  // A codeword read that the selector drops can still be in flight when the next job latches, and
-  // its register stages are then checked against the state of the latch before.
+  // An attempt starts with the one root step that is not a g step, of frame 0 in a packed job.
+  // Bank reads in c1 and register reads in c3 see the writes of earlier cycles, and codeword reads
+  // see the state at the latch. A codeword read that the selector drops can still be in flight
+  // when the next job latches, and its register stages are then checked against the state of the
+  // latch before.
   typedef logic [L_MAX-1:0][STAGES-1:0] written_t;
 
   logic     attempt_start;
@@ -644,7 +647,7 @@ module pcp_abmem
   logic     reg_read_written;
 
   assign attempt_start = beat_c1_i.valid && beat_c1_i.src == SRC_CH && beat_c1_i.first
-                         && beat_c1_i.op != OP_G;
+                         && beat_c1_i.op != OP_G && (list_on || beat_c1_i.path == '0);
 
   always_comb begin
     bl_written_d = attempt_start ? '0 : bl_written_q;
