@@ -1832,9 +1832,10 @@ void run_packed(Bench& bench, Suite& suite, bool quick) {
   for (int n = kNMinLog2; n <= 12; ++n) {
     std::vector<Job> jobs;
     for (int f : frame_counts(n)) {
-      for (int noisy = 0; noisy < 2; ++noisy) {
+      for (int draw = 0; draw < (quick ? 2 : 4); ++draw) {
+        const int noisy = draw % 2;
         std::vector<uint8_t> frozen;
-        if ((f + noisy) % 2 == 0) {
+        if ((f + draw / 2 + noisy) % 2 == 0) {
           frozen = random_mask(rng, n, rng.below(257));
         } else {
           frozen = pcp::frozen_bhattacharyya(n, 1 + int(rng.below(1u << n)), 2.0);
