@@ -253,7 +253,8 @@ module pcp_node_rep
       ref_sum[k] = '0;
     end
     for (int unsigned j = 0; j < LANES; j++) begin
-      if (beat_c3_i.pack || j < (1 << (32'(beat_c3_i.stage) - 1))) begin
+      if (beat_c3_i.valid && beat_c3_i.op == OP_REP
+          && (beat_c3_i.pack || j < (1 << (32'(beat_c3_i.stage) - 1)))) begin
         ref_sum[j>>ref_level] = ref_sum[j>>ref_level] + SUM_W'(opnd_a_i[j]) + SUM_W'(opnd_b_i[j]);
       end
     end

@@ -340,7 +340,8 @@ module pcp_node_spc
       ref_group[g] = '{odd: 1'b0, mag: '1, idx: '1};
     end
     for (int unsigned j = 0; j < LANES; j++) begin
-      if (beat_c3_i.pack || half_lanes(beat_c3_i.stage) [j]) begin
+      if (beat_c3_i.valid && beat_c3_i.op == OP_SPC
+          && (beat_c3_i.pack || j < (1 << (32'(beat_c3_i.stage) - 1)))) begin
         for (int unsigned h = 0; h < 2; h++) begin
           value = (h == 0) ? opnd_a_i[j] : opnd_b_i[j];
           mag   = MAG_W'(value[ALPHA_W-1] ? -value : value);
