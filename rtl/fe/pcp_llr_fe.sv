@@ -71,10 +71,7 @@ module pcp_llr_fe
 
   localparam int unsigned CHUNK = BEAT_BYTES;
   localparam int unsigned CHUNK_LOG2 = $clog2(CHUNK);
-  localparam int unsigned GROUPS = LANES / CHUNK;
-  localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned CHUNK_IDX_W = N_MAX_LOG2 - CHUNK_LOG2;
-  localparam int unsigned POS_W = N_MAX_LOG2 + 2;
 
   if (LANES < CHUNK) begin : g_lanes_check
     $error("pcp_llr_fe needs at least 16 lanes");
@@ -104,30 +101,18 @@ module pcp_llr_fe
   logic                  wb_start;
   logic                  aborted;
   logic                  free_buf;
-  logic [15:0]           beats_total;
-  logic [15:0]           beats_q;
-  logic [CHUNK_IDX_W:0]  chunk_q;
-  logic [CHUNK_IDX_W:0]  chunks_total;
-  logic [CHUNK_IDX_W:0]  first_chunk;
-  logic [POS_W-1:0]      start_pos;
-  logic [POS_W-1:0]      end_pos;
-  logic [3:0]            skew;
+  logic                  single;
   logic                  take_buf;
 
   assign aborted      = abort_i[tok_q.job.id];
   assign combining    = COMBINE_EN && tok_q.job.flags.combine;
   assign free_buf     = owned_q[0];
-  assign chunks_total = (CHUNK_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(CHUNK_LOG2));
-  assign start_pos    = tok_q.job.flags.puncture ?
-                        (POS_W'(1) << tok_q.job.n_log2) - POS_W'(tok_q.job.e_len) : '0;
-  assign end_pos      = start_pos + POS_W'(tok_q.job.e_len);
-  assign first_chunk  = (CHUNK_IDX_W + 1)'(start_pos >> CHUNK_LOG2);
-  assign skew         = 4'(start_pos);
-  assign beats_total  = (tok_q.job.e_len + 16'd15) >> CHUNK_LOG2;
+  assign single       = (tok_q.job.frames == '0);
 
   // requests, the combining buffer beside the input
-  logic draining;
-  logic req_done;
+  logic        draining;
+  logic        req_done;
+  logic [31:0] in_len;
 
   assign draining = ((state_q == F_LOAD) || (state_q == F_FINAL)) && killed_q;
   assign req_done = (llr_req_done_q || rd_req_ready_i) &&
@@ -135,7 +120,7 @@ module pcp_llr_fe
 
   assign rd_req_valid_o = (state_q == F_REQ) && !llr_req_done_q;
   assign rd_req_o.addr  = tok_q.job.in_addr;
-  assign rd_req_o.len   = 32'(tok_q.job.e_len);
+  assign rd_req_o.len   = in_len;
   assign rd_req_o.sg    = tok_q.job.flags.in_sg;
   assign rd_cancel_o    = draining && !seen_last_q;
 
@@ -147,6 +132,7 @@ module pcp_llr_fe
 
   // chunk of sixteen positions per cycle, from both streams at once
   logic       loading;
+  logic       pending;
   logic       need_beat;
   logic       chunk_go;
   logic       beat_take;
@@ -157,20 +143,13 @@ module pcp_llr_fe
   logic       comb_ok;
   logic       load_fail;
   logic       streams_end;
-  beat_t      prev_q;
-  beat_t      cur_beat;
-  logic [2*CHUNK-1:0][7:0] pair;
-  logic [CHUNK-1:0][CH_W-1:0] chunk_llr;
 
-  assign loading    = (state_q == F_LOAD) && (chunk_q < chunks_total);
-  assign need_beat  = (chunk_q >= first_chunk) && (beats_q < beats_total);
+  assign loading    = (state_q == F_LOAD) && pending;
   assign beat_error = rd_beat_valid_i && rd_beat_i.status != ST_OK;
   assign comb_error = comb_beat_valid_i && comb_beat_i.status != ST_OK;
   assign llr_ok     = !need_beat || (rd_beat_valid_i && !beat_error);
   assign comb_ok    = !combining || (comb_beat_valid_i && !comb_error);
   assign chunk_go   = loading && !aborted && llr_ok && comb_ok;
-  assign cur_beat   = need_beat ? rd_beat_i.data : '0;
-  assign pair       = {cur_beat, prev_q};
 
   // a failed or aborted load takes what either stream offers, and its data is dropped
   assign rd_beat_ready_o   = (loading && need_beat &&
@@ -185,82 +164,75 @@ module pcp_llr_fe
   assign streams_end       = (seen_last_q || (beat_take && rd_beat_i.last)) &&
                              (!combining || comb_last_q || (comb_take && comb_beat_i.last));
 
-  always_comb begin
-    for (int j = 0; j < CHUNK; j++) begin
-      logic [POS_W-1:0]        pos;
-      logic signed [7:0]       value;
-      pos   = POS_W'({chunk_q, CHUNK_LOG2'(0)}) + POS_W'(j);
-      value = pair[CHUNK + j - 32'(skew)];
-      if (pos >= start_pos && pos < end_pos) begin
-        if (value > 8'sd31) begin
-          chunk_llr[j] = CH_W'(31);
-        end else if (value < -8'sd31) begin
-          chunk_llr[j] = CH_W'(-31);
-        end else begin
-          chunk_llr[j] = CH_W'(value);
-        end
-      end else begin
-        chunk_llr[j] = tok_q.job.flags.puncture ? CH_W'(0) : CH_W'(31);
-      end
-    end
-  end
+  // frames split from the byte stream, then placed in half words
+  logic [CHUNK-1:0][CH_W-1:0] split_llr;
+  logic [CHUNK_IDX_W-1:0]     split_idx;
+  frames_t                    split_frame;
+  logic                       split_last;
+  logic                       split_half;
+  logic [CHUNK_IDX_W-2:0]     split_slot;
+  logic                       split_tail;
+  logic [N_MAX_LOG2:0]        sent_first;
+  logic [N_MAX_LOG2:0]        sent_end;
+  logic                       chunk_valid;
+  logic [CHUNK_IDX_W-1:0]     chunk_idx;
+  logic [CHUNK-1:0][CH_W-1:0] chunk_sum;
+  logic                       wr_en;
+  logic                       wr_half;
+  logic [CH_ADDR_W-1:0]       wr_addr;
+  logic [LANES-1:0][CH_W-1:0] wr_data;
 
-  // place chunks into half words
-  logic                              chunk_valid_q;
-  logic [CHUNK-1:0][CH_W-1:0]        chunk_data_q;
-  logic [CHUNK-1:0][CH_W-1:0]        chunk_sum;
-  logic [CHUNK_IDX_W:0]              chunk_idx_q;
-  logic [CHUNK_IDX_W:0]              half_chunks;
-  logic                              chunk_half;
-  logic [CHUNK_IDX_W:0]              chunk_in_half;
-  logic [GROUP_W-1:0]                chunk_group;
-  logic                              word_end;
-  logic [GROUPS-1:0][CHUNK-1:0][CH_W-1:0] word_q;
-  logic [GROUPS-1:0][CHUNK-1:0][CH_W-1:0] word_next;
-  logic                              wr_en_q;
-  logic                              wr_half_q;
-  logic [CH_ADDR_W-1:0]              wr_addr_q;
-  logic [LANES-1:0][CH_W-1:0]        wr_data_q;
+  pcp_llr_split u_split (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .n_log2_i      (tok_q.job.n_log2),
+    .e_len_i       (tok_q.job.e_len),
+    .puncture_i    (tok_q.job.flags.puncture),
+    .frames_i      (tok_q.job.frames),
+    .in_len_o      (in_len),
+    .restart_i     ((state_q == F_OUT) && job_ready_i),
+    .go_i          (chunk_go),
+    .beat_i        (rd_beat_i.data),
+    .pending_o     (pending),
+    .need_beat_o   (need_beat),
+    .chunk_llr_o   (split_llr),
+    .chunk_idx_o   (split_idx),
+    .chunk_frame_o (split_frame),
+    .chunk_last_o  (split_last),
+    .chunk_half_o  (split_half),
+    .chunk_slot_o  (split_slot),
+    .chunk_tail_o  (split_tail),
+    .sent_first_o  (sent_first),
+    .sent_end_o    (sent_end)
+  );
 
-  assign half_chunks   = chunks_total >> 1;
-  assign chunk_half    = (chunk_idx_q >= half_chunks);
-  assign chunk_in_half = chunk_half ? chunk_idx_q - half_chunks : chunk_idx_q;
-  assign chunk_group   = GROUP_W'(chunk_in_half & (CHUNK_IDX_W + 1)'(GROUPS - 1));
-  assign word_end      = (32'(chunk_group) == GROUPS - 1) || (chunk_in_half + 1'b1 == half_chunks);
+  pcp_llr_place u_place (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (state_q == F_IDLE),
+    .combining_i   (combining),
+    .n_log2_i      (tok_q.job.n_log2),
+    .frames_i      (tok_q.job.frames),
+    .go_i          (chunk_go),
+    .chunk_llr_i   (split_llr),
+    .stored_i      (comb_beat_i.data),
+    .chunk_idx_i   (split_idx),
+    .chunk_frame_i (split_frame),
+    .chunk_last_i  (split_last),
+    .chunk_half_i  (split_half),
+    .chunk_slot_i  (split_slot),
+    .chunk_tail_i  (split_tail),
+    .chunk_valid_o (chunk_valid),
+    .chunk_idx_o   (chunk_idx),
+    .chunk_sum_o   (chunk_sum),
+    .wr_en_o       (wr_en),
+    .wr_half_o     (wr_half),
+    .wr_addr_o     (wr_addr),
+    .wr_data_o     (wr_data)
+  );
 
-  // stored bytes added to the channel llrs
-  if (COMBINE_EN) begin : g_combine
-    logic [CHUNK-1:0][7:0] chunk_stored_q;
-
-    always_ff @(posedge clk_i) begin
-      if (chunk_go) begin
-        chunk_stored_q <= combining ? comb_beat_i.data : '0;
-      end
-    end
-
-    always_comb begin
-      for (int j = 0; j < CHUNK; j++) begin
-        logic signed [8:0] sum;
-        sum = 9'(signed'(chunk_data_q[j])) + 9'(signed'(chunk_stored_q[j]));
-        if (sum > 9'sd31) begin
-          chunk_sum[j] = CH_W'(31);
-        end else if (sum < -9'sd31) begin
-          chunk_sum[j] = CH_W'(-31);
-        end else begin
-          chunk_sum[j] = CH_W'(sum);
-        end
-      end
-    end
-  end else begin : g_plain
-    assign chunk_sum = chunk_data_q;
-  end
-
-  always_comb begin
-    word_next = word_q;
-    word_next[chunk_group] = chunk_sum;
-  end
-
-  // least reliable transmitted positions, ranked from the values written into the buffer
+  // least reliable transmitted positions, ranked from the values written into the buffer; a packed
+  // job has no Chase stage, so its frames are left out
   logic rank_idle;
 
   pcp_llr_rank u_rank (
@@ -268,43 +240,16 @@ module pcp_llr_fe
     .rst_ni        (rst_ni),
     .clear_i       (take_buf),
     .clear_buf_i   (free_buf),
-    .load_i        (state_q == F_LOAD),
+    .load_i        ((state_q == F_LOAD) && single),
     .load_buf_i    (tok_q.buf_id),
-    .chunk_valid_i (chunk_valid_q),
-    .chunk_idx_i   (chunk_idx_q[CHUNK_IDX_W-1:0]),
+    .chunk_valid_i (chunk_valid),
+    .chunk_idx_i   (chunk_idx),
     .chunk_llr_i   (chunk_sum),
-    .sent_first_i  ((N_MAX_LOG2 + 1)'(start_pos)),
-    .sent_end_i    ((N_MAX_LOG2 + 1)'(end_pos)),
+    .sent_first_i  (sent_first),
+    .sent_end_i    (sent_end),
     .idle_o        (rank_idle),
     .rank_o        (ch_rank_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chunk_valid_q <= 1'b0;
-      wr_en_q       <= 1'b0;
-    end else begin
-      chunk_valid_q <= chunk_go;
-      wr_en_q       <= chunk_valid_q && word_end;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (chunk_go) begin
-      chunk_data_q <= chunk_llr;
-      chunk_idx_q  <= chunk_q;
-    end
-    if (state_q == F_IDLE) begin
-      word_q <= '0;
-    end else if (chunk_valid_q) begin
-      word_q <= word_end ? '0 : word_next;
-    end
-    if (chunk_valid_q && word_end) begin
-      wr_half_q <= chunk_half;
-      wr_addr_q <= CH_ADDR_W'(chunk_in_half >> (LANES_LOG2 - CHUNK_LOG2));
-      wr_data_q <= word_next;
-    end
-  end
 
   // combining buffer write-back, from the sums in the channel buffer
   logic                            wb_rd_en;
@@ -315,11 +260,11 @@ module pcp_llr_fe
   pcp_chan_mem u_chan_mem (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .wr_en_i      (wr_en_q),
+    .wr_en_i      (wr_en),
     .wr_buf_i     (tok_q.buf_id),
-    .wr_half_i    (wr_half_q),
-    .wr_addr_i    (wr_addr_q),
-    .wr_data_i    (wr_data_q),
+    .wr_half_i    (wr_half),
+    .wr_addr_i    (wr_addr),
+    .wr_data_i    (wr_data),
     .rd_en_i      (ch_rd_en_i),
     .rd_buf_i     (ch_rd_buf_i),
     .rd_addr_i    (ch_rd_addr_i),
@@ -390,7 +335,7 @@ module pcp_llr_fe
   logic loaded;
   logic abortable;
 
-  assign loaded    = (chunk_q == chunks_total) && !chunk_valid_q && !wr_en_q && rank_idle;
+  assign loaded    = !pending && !chunk_valid && !wr_en && rank_idle;
   assign abortable = (state_q == F_BUF) || (state_q == F_HOLD) || (state_q == F_LOAD) ||
                      (state_q == F_FINAL) || (state_q == F_START);
 
@@ -411,9 +356,6 @@ module pcp_llr_fe
       comb_last_q     <= 1'b0;
       llr_req_done_q  <= 1'b0;
       comb_req_done_q <= 1'b0;
-      beats_q         <= '0;
-      chunk_q         <= '0;
-      prev_q          <= '0;
     end else begin
       if (retire_i.valid && retire_i.buf_valid) begin
         owned_q[retire_i.buf_id] <= 1'b0;
@@ -427,20 +369,11 @@ module pcp_llr_fe
       if (comb_req_valid_o && comb_req_ready_i) begin
         comb_req_done_q <= 1'b1;
       end
-      if (beat_take) begin
-        beats_q <= beats_q + 1'b1;
-        if (rd_beat_i.last) begin
-          seen_last_q <= 1'b1;
-        end
+      if (beat_take && rd_beat_i.last) begin
+        seen_last_q <= 1'b1;
       end
       if (comb_take && comb_beat_i.last) begin
         comb_last_q <= 1'b1;
-      end
-      if (chunk_go) begin
-        chunk_q <= chunk_q + 1'b1;
-        if (need_beat) begin
-          prev_q <= rd_beat_i.data;
-        end
       end
       unique case (state_q)
         F_IDLE: begin
@@ -495,9 +428,6 @@ module pcp_llr_fe
             comb_last_q     <= 1'b0;
             llr_req_done_q  <= 1'b0;
             comb_req_done_q <= 1'b0;
-            beats_q         <= '0;
-            chunk_q         <= '0;
-            prev_q          <= '0;
           end
         end
         default: state_q <= F_IDLE;
@@ -564,8 +494,8 @@ module pcp_llr_fe
               !(retire_i.valid && retire_i.buf_valid) || !comb_pending_o[retire_i.buf_id], clk_i,
               rst_ni)
   `PCP_ASSERT(take_free_a, !take_buf || !owned_q[free_buf], clk_i, rst_ni)
-  `PCP_ASSERT(write_owned_a, !wr_en_q || (owned_q[tok_q.buf_id] && tok_q.buf_valid), clk_i, rst_ni)
-  `PCP_ASSERT(write_not_passed_a, !wr_en_q || !passed_q[tok_q.buf_id], clk_i, rst_ni)
+  `PCP_ASSERT(write_owned_a, !wr_en || (owned_q[tok_q.buf_id] && tok_q.buf_valid), clk_i, rst_ni)
+  `PCP_ASSERT(write_not_passed_a, !wr_en || !passed_q[tok_q.buf_id], clk_i, rst_ni)
   `PCP_ASSERT(load_not_passed_a,
               (state_q != F_LOAD) || (tok_q.buf_valid && !passed_q[tok_q.buf_id]), clk_i, rst_ni)
   `PCP_ASSERT(take_not_passed_a, !take_buf || !passed_q[free_buf], clk_i, rst_ni)
@@ -594,6 +524,10 @@ module pcp_llr_fe
   `PCP_ASSERT(combine_accepted_a,
               !(job_valid_i && job_i.status == ST_OK && job_i.job.flags.combine) || COMBINE_EN,
               clk_i, rst_ni)
+  `PCP_ASSERT(
+    packed_plain_a,
+    !(job_valid_i && job_i.status == ST_OK && job_i.job.frames != '0) || (!job_i.job.flags.combine && ((32'({1'b0, job_i.job.frames}) + 32'd1) << job_i.job.n_log2 <= 32'(N_MAX))),
+    clk_i, rst_ni)
   `PCP_ASSERT(out_buffer_a, !job_valid_o || job_o.status != ST_OK || job_o.buf_valid, clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(job_valid_known_a, job_valid_i, clk_i, rst_ni)
 
