@@ -15,7 +15,8 @@ FORMAL_RTL_list        := rtl/core/pcp_core_pkg.sv rtl/core/pcp_list_cand.sv rtl
                           rtl/core/pcp_list_order.sv rtl/core/pcp_list_lrb.sv rtl/core/pcp_list_ptr.sv \
                           rtl/core/pcp_list.sv
 FORMAL_RTL_llr_fe      := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv \
-                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_fe.sv
+                          rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_split.sv \
+                          rtl/fe/pcp_llr_place.sv rtl/fe/pcp_llr_fe.sv
 FORMAL_RTL_llr_rank    := rtl/fe/pcp_llr_rank.sv
 FORMAL_RTL_dma_buf     := rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/dma/pcp_dma_buf.sv
 FORMAL_RTL_dma_rd_ch   := rtl/dma/pcp_dma_pkg.sv $(FORMAL_RTL_dma_buf) rtl/dma/pcp_dma_sg.sv \

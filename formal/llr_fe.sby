@@ -13,7 +13,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D PCP_N_MAX_LOG2=6 -D PCP_LANES=16 -I rtl rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_fe.sv pcp_llr_fe_props.sv --top pcp_llr_fe_props
+read_slang -D FORMAL -D PCP_N_MAX_LOG2=6 -D PCP_LANES=16 -I rtl rtl/pcp_pkg.sv rtl/common/pcp_fifo.sv rtl/common/pcp_ram_1r1w.sv rtl/fe/pcp_chan_mem.sv rtl/fe/pcp_comb_wb.sv rtl/fe/pcp_llr_rank.sv rtl/fe/pcp_llr_split.sv rtl/fe/pcp_llr_place.sv rtl/fe/pcp_llr_fe.sv pcp_llr_fe_props.sv --top pcp_llr_fe_props
 prep -top pcp_llr_fe_props
 
 [files]

@@ -12,6 +12,7 @@ module pcp_llr_fe_props
   input  logic                 job_puncture_i,
   input  logic [3:0]           job_n_log2_i,
   input  logic [15:0]          job_e_len_i,
+  input  frames_t              job_frames_i,
   input  logic                 job_ready_i,
   input  logic [JOB_SLOTS-1:0] abort_i,
   input  logic                 retire_valid_i,
@@ -69,6 +70,7 @@ module pcp_llr_fe_props
     job.status               = job_error_i ? ST_INVALID : ST_OK;
     job.job.n_log2           = job_n_log2_i;
     job.job.e_len            = job_e_len_i;
+    job.job.frames           = job_frames_i;
     job.job.flags.combine    = job_combine_i;
     job.job.flags.puncture   = job_puncture_i;
 
@@ -211,6 +213,21 @@ module pcp_llr_fe_props
   assign take_buf = u_fe.free_buf;
   assign held     = job_out.buf_valid && (u_fe.state_q != 3'd0);
 
+  // a packed job's frames, rounded up to a power of two, fit the channel buffer
+  logic [FRAMES_LOG2:0] frames_pow2;
+  logic                 packed_fits;
+
+  always_comb begin
+    frames_pow2 = 1;
+    for (int unsigned i = 0; i < FRAMES_LOG2; i++) begin
+      if (((FRAMES_LOG2 + 1)'(1) << i) <= (FRAMES_LOG2 + 1)'(job_frames_i)) begin
+        frames_pow2 = (FRAMES_LOG2 + 1)'(2) << i;
+      end
+    end
+  end
+
+  assign packed_fits = ((32'(frames_pow2) << job_n_log2_i) <= 32'(N_MAX));
+
 `ifdef FORMAL
   logic started_q = 1'b0;
 
@@ -224,7 +241,8 @@ module pcp_llr_fe_props
   // write-back has ended, and the decoder reads only a buffer past the front end
   job_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     !job_valid_i || ((job_n_log2_i >= 4'(N_MIN_LOG2)) && (job_n_log2_i <= 4'(N_MAX_LOG2)) &&
-                     (job_e_len_i != '0) && (job_e_len_i <= (16'd1 << job_n_log2_i))));
+                     (job_e_len_i != '0) && (job_e_len_i <= (16'd1 << job_n_log2_i)) &&
+                     ((job_frames_i == '0) || (!job_combine_i && packed_fits))));
   retire_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     !retire_buf || (down_q[retire_buf_id_i] && !comb_pending_o[retire_buf_id_i]));
   ch_read_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -250,7 +268,8 @@ module pcp_llr_fe_props
 `else
   job_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     job_valid_i |-> ((job_n_log2_i >= 4'(N_MIN_LOG2)) && (job_n_log2_i <= 4'(N_MAX_LOG2)) &&
-                     (job_e_len_i != '0) && (job_e_len_i <= (16'd1 << job_n_log2_i))));
+                     (job_e_len_i != '0) && (job_e_len_i <= (16'd1 << job_n_log2_i)) &&
+                     ((job_frames_i == '0) || (!job_combine_i && packed_fits))));
   retire_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
     retire_buf |-> (down_q[retire_buf_id_i] && !comb_pending_o[retire_buf_id_i]));
   ch_read_m : assume property (@(posedge clk_i) disable iff (!rst_ni)
@@ -294,7 +313,160 @@ module pcp_llr_fe_props
   load_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(u_fe.state_q inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6}) || job_out.buf_valid) &&
     ((u_fe.state_q != 3'd1) || !job_out.buf_valid) &&
-    (!(u_fe.chunk_valid_q || u_fe.wr_en_q) ||
+    (!(u_fe.chunk_valid || u_fe.wr_en) ||
      (job_out.buf_valid && (u_fe.state_q inside {3'd4, 3'd5, 3'd6, 3'd7}))));
+
+  // the frame split starts each load from its first chunk, and the placement trails it by the
+  // chunk in flight
+  localparam int unsigned SPLIT_IDX_W = N_MAX_LOG2 - 4;
+  localparam int unsigned RUN_W = N_MAX_LOG2 + 3;
+
+  logic [3:0]             tok_n_log2;
+  frames_t                tok_frames;
+  logic [15:0]            tok_e_len;
+  logic                   split_clear;
+  logic                   place_clear;
+  logic                   loading_job;
+  logic [SPLIT_IDX_W:0]   chunks_total;
+  logic [SPLIT_IDX_W:0]   half_chunks;
+  logic [SPLIT_IDX_W:0]   back_chunk;
+  frames_t                back_frame;
+  logic [SPLIT_IDX_W+5:0] back_base;
+  logic [SPLIT_IDX_W+5:0] low_count;
+  logic [SPLIT_IDX_W+5:0] high_count;
+  logic [SPLIT_IDX_W:0]   back_in_half;
+  logic [N_MAX_LOG2+1:0]  frame_sent;
+
+  assign tok_n_log2   = u_fe.tok_q.job.n_log2;
+  assign tok_frames   = u_fe.tok_q.job.frames;
+  assign tok_e_len    = u_fe.tok_q.job.e_len;
+  assign split_clear  = (u_fe.state_q inside {3'd0, 3'd1, 3'd2, 3'd3});
+  assign place_clear  = (u_fe.state_q inside {3'd1, 3'd2, 3'd3});
+  assign loading_job  = (u_fe.state_q inside {3'd4, 3'd5, 3'd6});
+  assign chunks_total = u_fe.u_split.chunks_total;
+  assign frame_sent   = ((u_fe.u_split.chunk_pos > u_fe.u_split.end_pos) ? u_fe.u_split.end_pos :
+                         (u_fe.u_split.chunk_pos > u_fe.u_split.start_pos) ?
+                         u_fe.u_split.chunk_pos : u_fe.u_split.start_pos) - u_fe.u_split.start_pos;
+  assign half_chunks  = u_fe.u_split.half_chunks;
+
+  always_comb begin
+    back_chunk = u_fe.u_split.chunk_q;
+    back_frame = u_fe.u_split.frame_q;
+    if (u_fe.u_place.chunk_valid_q) begin
+      if (u_fe.u_split.chunk_q == '0) begin
+        back_chunk = chunks_total - 1'b1;
+        back_frame = u_fe.u_split.frame_q - 1'b1;
+      end else begin
+        back_chunk = u_fe.u_split.chunk_q - 1'b1;
+      end
+    end
+    back_base    = (SPLIT_IDX_W + 6)'(back_frame) << (tok_n_log2 - 4'd5);
+    back_in_half = (back_chunk >= half_chunks) ? back_chunk - half_chunks : back_chunk;
+    low_count    = back_base + (SPLIT_IDX_W + 6)'((back_chunk < half_chunks) ? back_chunk : half_chunks);
+    high_count   = back_base + (SPLIT_IDX_W + 6)'((back_chunk > half_chunks) ?
+                                                  back_chunk - half_chunks : '0);
+  end
+
+  // a token past the idle state is a job that the assumptions allow
+  logic [FRAMES_LOG2:0] tok_pow2;
+
+  always_comb begin
+    tok_pow2 = 1;
+    for (int unsigned i = 0; i < FRAMES_LOG2; i++) begin
+      if (((FRAMES_LOG2 + 1)'(1) << i) <= (FRAMES_LOG2 + 1)'(tok_frames)) begin
+        tok_pow2 = (FRAMES_LOG2 + 1)'(2) << i;
+      end
+    end
+  end
+
+  tok_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (u_fe.state_q == 3'd0) ||
+    ((tok_n_log2 >= 4'(N_MIN_LOG2)) && (tok_n_log2 <= 4'(N_MAX_LOG2)) && (tok_e_len != '0) &&
+     (tok_e_len <= (16'd1 << tok_n_log2)) &&
+     ((tok_frames == '0) ||
+      (!u_fe.tok_q.job.flags.combine && ((32'(tok_pow2) << tok_n_log2) <= 32'(N_MAX))))));
+
+  split_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!split_clear || ((u_fe.u_split.chunk_q == '0) && (u_fe.u_split.frame_q == '0) &&
+                      (u_fe.u_split.base_q == '0) && (u_fe.u_split.run_q == '0) &&
+                      (u_fe.u_split.total_q == '0) && (u_fe.u_split.frame_bytes_q == '0) &&
+                      (u_fe.u_split.beats_q == '0) && !u_fe.u_place.chunk_valid_q)) &&
+    (!(u_fe.state_q inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6}) ||
+     (32'(u_fe.u_split.in_len_q) == (32'(tok_frames) + 32'd1) * 32'(tok_e_len))) &&
+    (!(u_fe.state_q inside {3'd4, 3'd5, 3'd6, 3'd7}) ||
+     ((u_fe.u_split.frame_q <= tok_frames) && (u_fe.u_split.chunk_q <= chunks_total) &&
+      ((u_fe.u_split.chunk_q < chunks_total) || (u_fe.u_split.frame_q == tok_frames)) &&
+      (32'(u_fe.u_split.base_q) == (32'(u_fe.u_split.frame_q) << (tok_n_log2 - 4'd5))) &&
+      (32'(u_fe.u_split.total_q) ==
+       32'(u_fe.u_split.frame_q) * 32'(tok_e_len) + 32'(u_fe.u_split.frame_bytes_q)) &&
+      (32'(u_fe.u_split.frame_bytes_q) == 32'(frame_sent)) &&
+      (u_fe.u_split.run_q == u_fe.u_split.run_expect) &&
+      ((32'(u_fe.u_split.beats_q) << 4) >= 32'(u_fe.u_split.total_q)) &&
+      ((32'(u_fe.u_split.beats_q) << 4) < 32'(u_fe.u_split.total_q) + 32'd16))));
+
+  // every byte of every frame is taken once, from the two beats held, and the load ends with
+  // every beat of the job taken
+  split_window_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_fe.u_split.go_i && u_fe.u_split.chunk_sent) ||
+    ((!u_fe.u_split.first_lead[RUN_W-1] || (u_fe.u_split.first_lead >= -RUN_W'(16))) &&
+     (u_fe.u_split.last_lead[RUN_W-1] || (u_fe.u_split.last_lead < RUN_W'(16)))));
+  split_frame_bytes_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_fe.u_split.go_i && u_fe.u_split.frame_end) ||
+    (u_fe.u_split.frame_bytes_q + 16'(u_fe.u_split.chunk_bytes) == tok_e_len));
+  split_job_bytes_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_fe.u_split.go_i && u_fe.u_split.frame_end && u_fe.u_split.last_frame) ||
+    (32'(u_fe.u_split.total_next) == (32'(tok_frames) + 32'd1) * 32'(tok_e_len)));
+  split_beats_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !((u_fe.state_q == 3'd4) && u_fe.loaded) ||
+    ((32'(u_fe.u_split.beats_q) << 4) >= (32'(tok_frames) + 32'd1) * 32'(tok_e_len)) &&
+    ((32'(u_fe.u_split.beats_q) << 4) < (32'(tok_frames) + 32'd1) * 32'(tok_e_len) + 32'd16));
+
+  // each half word slot of every frame is written once, in order, and inside the frame's region
+  place_order_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !u_fe.u_place.chunk_valid_q ||
+    (32'(u_fe.u_place.chunk_slot_q) == 32'(u_fe.u_place.next_slot_q[u_fe.u_place.chunk_half_q])));
+  place_frame_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !u_fe.u_place.chunk_valid_q ||
+    ((32'(u_fe.u_place.chunk_slot_q) >= 32'(u_fe.u_place.frame_base)) &&
+     (32'(u_fe.u_place.chunk_slot_q) <
+      32'(u_fe.u_place.frame_base) + 32'(u_fe.u_place.frame_slots))));
+  place_count_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_fe.u_place.chunk_valid_q && u_fe.u_place.chunk_last_q) ||
+    (32'(u_fe.u_place.frame_placed_q) + 32'd16 == 32'd1 << tok_n_log2));
+  place_tail_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(u_fe.u_place.chunk_valid_q && u_fe.u_place.chunk_tail_q) ||
+    (32'(u_fe.u_place.chunk_slot_q) + 32'd1 == 32'(u_fe.u_place.job_slots)));
+  place_region_a : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !u_fe.u_place.wr_en_q || (32'(u_fe.u_place.wr_addr_q) < 32'(u_fe.u_place.job_slots)));
+
+  // frame ends inside beats
+  two_bounds_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    u_fe.u_split.go_i && u_fe.u_split.frame_end && (u_fe.u_split.frame_q != '0) &&
+    (u_fe.u_split.beats_next == u_fe.u_split.end_beat_q));
+  frame_crosses_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    u_fe.u_split.go_i && u_fe.u_split.need_beat_o && (u_fe.u_split.frame_q != '0) &&
+    u_fe.u_split.first_lead[RUN_W-1]);
+  last_mid_beat_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    u_fe.u_split.go_i && u_fe.u_split.frame_end && u_fe.u_split.last_frame &&
+    (u_fe.u_split.frame_q != '0) && (u_fe.u_split.total_next[3:0] != '0));
+  packed_out_c : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    out_hs && (job_out.job.frames != '0) && (job_out.status == ST_OK));
+
+  place_h : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!place_clear || ((u_fe.u_place.next_slot_q == '0) && (u_fe.u_place.frame_placed_q == '0) &&
+                      !u_fe.u_place.wr_en_q)) &&
+    (!loading_job ||
+     ((32'(u_fe.u_place.next_slot_q[0]) == 32'(low_count)) &&
+      (32'(u_fe.u_place.next_slot_q[1]) == 32'(high_count)) &&
+      (32'(u_fe.u_place.frame_placed_q) ==
+       ((back_chunk == chunks_total) ? 32'd0 : 32'(back_chunk) << 4)) &&
+      (!u_fe.u_place.chunk_valid_q ||
+       ((u_fe.u_place.chunk_frame_q == back_frame) &&
+        (32'(u_fe.u_place.chunk_idx_q) == 32'(back_chunk)) &&
+        (u_fe.u_place.chunk_half_q == (back_chunk >= half_chunks)) &&
+        (32'(u_fe.u_place.chunk_slot_q) == 32'(back_base) + 32'(back_in_half)) &&
+        (u_fe.u_place.chunk_last_q == (back_chunk + 1'b1 == chunks_total)) &&
+        (u_fe.u_place.chunk_tail_q ==
+         ((back_frame == tok_frames) && (back_in_half + 1'b1 == half_chunks))))))));
 
 endmodule

@@ -11,6 +11,7 @@ module pcp_llr_fe_props_tb;
   logic                 job_puncture;
   logic [3:0]           job_n_log2;
   logic [15:0]          job_e_len;
+  frames_t              job_frames;
   logic                 job_ready;
   logic [JOB_SLOTS-1:0] abort;
   logic                 retire_valid;
@@ -46,6 +47,7 @@ module pcp_llr_fe_props_tb;
     .job_puncture_i     (job_puncture),
     .job_n_log2_i       (job_n_log2),
     .job_e_len_i        (job_e_len),
+    .job_frames_i       (job_frames),
     .job_ready_i        (job_ready),
     .abort_i            (abort),
     .retire_valid_i     (retire_valid),
@@ -81,6 +83,10 @@ module pcp_llr_fe_props_tb;
   int unsigned comb_waits;
   int unsigned failed_loads;
   int unsigned retires;
+  int unsigned packed_loads;
+  int unsigned two_bounds;
+  int unsigned frame_crosses;
+  int unsigned last_mid_beat;
 
   // jobs of N = 32 and 64, read streams of the requested length that fail or are cancelled now
   // and then, and a decoder that reads and retires the buffers handed to it
@@ -103,6 +109,7 @@ module pcp_llr_fe_props_tb;
     job_puncture     = 1'b0;
     job_n_log2       = 4'd5;
     job_e_len        = 16'd32;
+    job_frames       = '0;
     job_ready        = 1'b0;
     abort            = '0;
     retire_valid     = 1'b0;
@@ -138,6 +145,10 @@ module pcp_llr_fe_props_tb;
         job_puncture = $urandom_range(0, 1);
         job_n_log2   = 4'($urandom_range(N_MIN_LOG2, N_MAX_LOG2));
         job_e_len    = 16'($urandom_range(1, 1 << job_n_log2));
+        job_frames   = '0;
+        if (!job_combine && (job_n_log2 < 4'(N_MAX_LOG2)) && ($urandom_range(0, 3) != 0)) begin
+          job_frames = frames_t'($urandom_range(1, (N_MAX >> job_n_log2) - 1));
+        end
       end
       job_ready = ($urandom_range(0, 99) < 50);
       abort     = '0;
@@ -201,6 +212,18 @@ module pcp_llr_fe_props_tb;
         failed_loads += int'(job_valid_o && job_ready && u_props.job_out.buf_valid &&
                              (u_props.job_out.status != ST_OK));
         retires      += int'(retire_valid);
+        packed_loads += int'(job_valid_o && job_ready && (u_props.job_out.job.frames != '0) &&
+                             (u_props.job_out.status == ST_OK));
+        two_bounds    += int'(u_props.u_fe.u_split.go_i && u_props.u_fe.u_split.frame_end &&
+                              (u_props.u_fe.u_split.frame_q != '0) &&
+                              (u_props.u_fe.u_split.beats_next == u_props.u_fe.u_split.end_beat_q));
+        frame_crosses += int'(u_props.u_fe.u_split.go_i && u_props.u_fe.u_split.need_beat_o &&
+                              (u_props.u_fe.u_split.frame_q != '0) &&
+                              u_props.u_fe.u_split.first_lead[N_MAX_LOG2+2]);
+        last_mid_beat += int'(u_props.u_fe.u_split.go_i && u_props.u_fe.u_split.frame_end &&
+                              u_props.u_fe.u_split.last_frame &&
+                              (u_props.u_fe.u_split.frame_q != '0) &&
+                              (u_props.u_fe.u_split.total_next[3:0] != '0));
       end
       @(posedge clk);
       @(negedge clk);
@@ -210,12 +233,16 @@ module pcp_llr_fe_props_tb;
     rst_ni = 1'b0;
     @(negedge clk);
 
+    if (packed_loads < 1000 || two_bounds < 100 || frame_crosses < 100 || last_mid_beat < 100) begin
+      $error("front end stimulus too weak for packed jobs: %0d loads, %0d beats with two frame ends, %0d frames crossing a beat, %0d last frames ending mid-beat",
+             packed_loads, two_bounds, frame_crosses, last_mid_beat);
+    end
     if (jobs < 1000 || both_down < 1000 || comb_waits < 100 || failed_loads < 100) begin
       $error("front end stimulus too weak: %0d jobs, %0d cycles with both buffers held, %0d cycles waiting for a write-back, %0d failed loads",
              jobs, both_down, comb_waits, failed_loads);
     end
-    $display("llr_fe: %0d jobs, %0d retires, %0d cycles with both buffers held, %0d cycles waiting for a write-back, %0d failed loads",
-             jobs, retires, both_down, comb_waits, failed_loads);
+    $display("llr_fe: %0d jobs, %0d retires, %0d cycles with both buffers held, %0d cycles waiting for a write-back, %0d failed loads, %0d packed loads",
+             jobs, retires, both_down, comb_waits, failed_loads, packed_loads);
     $finish;
   end
 

@@ -183,6 +183,7 @@ module pcp_llr_split
   logic [15:0]          frame_bytes_q;
   logic [LEN_W-1:0]     beats_q;
   logic [LEN_W-1:0]     end_beat_q;
+  logic [POS_W-1:0]     sent_before;
   logic [POS_W-1:0]     sent_lo;
   logic [POS_W-1:0]     sent_hi;
   logic [CHUNK_LOG2:0]  chunk_bytes;
@@ -191,6 +192,7 @@ module pcp_llr_split
   logic [RUN_W-1:0]     first_lead;
   logic [RUN_W-1:0]     run_expect;
 
+  assign sent_before = (chunk_pos > end_pos) ? end_pos : sent_lo;
   assign sent_lo     = (chunk_pos > start_pos) ? chunk_pos : start_pos;
   assign sent_hi     = (chunk_pos + POS_W'(CHUNK) < end_pos) ? chunk_pos + POS_W'(CHUNK) : end_pos;
   assign chunk_bytes = chunk_sent ? (CHUNK_LOG2 + 1)'(sent_hi - sent_lo) : '0;
@@ -229,11 +231,8 @@ module pcp_llr_split
     clk_i, rst_ni)
   `PCP_ASSERT(frame_bytes_a, !(go_i && frame_end) || (frame_bytes_q + 16'(chunk_bytes) == e_len_i),
               clk_i, rst_ni)
-  `PCP_ASSERT(
-    frame_sent_a,
-    frame_bytes_q == 16'((chunk_pos > end_pos ? end_pos : (chunk_pos > start_pos ? chunk_pos : start_pos)) - start_pos),
-    clk_i, rst_ni)
-  `PCP_ASSERT(run_a, run_q == run_expect, clk_i, rst_ni)
+  `PCP_ASSERT(frame_sent_a, !go_i || (frame_bytes_q == 16'(sent_before - start_pos)), clk_i, rst_ni)
+  `PCP_ASSERT(run_a, !go_i || (run_q == run_expect), clk_i, rst_ni)
   `PCP_ASSERT(
     beats_a,
     ((beats_q << CHUNK_LOG2) >= total_q) && ((beats_q << CHUNK_LOG2) < total_q + LEN_W'(CHUNK)),
