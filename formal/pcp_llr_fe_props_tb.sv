@@ -206,14 +206,14 @@ module pcp_llr_fe_props_tb;
       end
 
       if (rst_ni) begin
-        jobs         += int'(job_valid_o && job_ready);
-        both_down    += int'((down == 2'b11) && job_valid);
-        comb_waits   += int'((u_props.u_fe.state_q == 3'd2) && (wb_open != '0));
-        failed_loads += int'(job_valid_o && job_ready && u_props.job_out.buf_valid &&
-                             (u_props.job_out.status != ST_OK));
-        retires      += int'(retire_valid);
-        packed_loads += int'(job_valid_o && job_ready && (u_props.job_out.job.frames != '0) &&
-                             (u_props.job_out.status == ST_OK));
+        jobs          += int'(job_valid_o && job_ready);
+        both_down     += int'((down == 2'b11) && job_valid);
+        comb_waits    += int'((u_props.u_fe.state_q == 3'd2) && (wb_open != '0));
+        failed_loads  += int'(job_valid_o && job_ready && u_props.job_out.buf_valid &&
+                              (u_props.job_out.status != ST_OK));
+        retires       += int'(retire_valid);
+        packed_loads  += int'(job_valid_o && job_ready && (u_props.job_out.job.frames != '0) &&
+                              (u_props.job_out.status == ST_OK));
         two_bounds    += int'(u_props.u_fe.u_split.go_i && u_props.u_fe.u_split.frame_end &&
                               (u_props.u_fe.u_split.frame_q != '0) &&
                               (u_props.u_fe.u_split.beats_next == u_props.u_fe.u_split.end_beat_q));
