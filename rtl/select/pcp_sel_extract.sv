@@ -11,12 +11,14 @@ module pcp_sel_extract
   // one codeword word and its mask word, frozen bits set
   input  logic              valid_i,
   input  logic              last_i,
+  input  logic              end_i,
   input  logic [LANES-1:0]  cw_i,
   input  logic [LANES-1:0]  mask_i,
 
   // information bits moved to the low end, count of them
   output logic              valid_o,
   output logic              last_o,
+  output logic              end_o,
   output logic [LANES-1:0]  cw_o,
   output logic [LANES-1:0]  bits_o,
   output logic [CNT_W-1:0]  count_o
@@ -37,14 +39,17 @@ module pcp_sel_extract
 
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0] last_q;
+  logic [STAGES-1:0] end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       last_q  <= '0;
+      end_q   <= '0;
     end else begin
       valid_q <= {valid_q[STAGES-2:0], valid_i};
       last_q  <= {last_q[STAGES-2:0], last_i && valid_i};
+      end_q   <= {end_q[STAGES-2:0], end_i && valid_i};
     end
   end
 
@@ -161,6 +166,7 @@ module pcp_sel_extract
 
   assign valid_o = valid_q[STAGES-1];
   assign last_o  = last_q[STAGES-1];
+  assign end_o   = end_q[STAGES-1];
   assign cw_o    = cw_q[STAGES-1];
   assign count_o = count4_q;
 

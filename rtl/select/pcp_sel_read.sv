@@ -17,6 +17,10 @@ module pcp_sel_read
   input  logic [3:0]             n_log2_i,
   input  logic [SLOT_W-1:0]      prof_slot_i,
 
+  // frames of a packed job, read in turn as ranks 0 to frames_i
+  input  frames_t                frames_i,
+  output frames_t                frame_o,
+
   // codeword port of the core
   output logic                   cw_rd_en_o,
   output logic [CW_ADDR_W-1:0]   cw_rd_addr_o,
@@ -32,6 +36,7 @@ module pcp_sel_read
   output logic                   word_valid_o,
   input  logic                   word_ready_i,
   output logic                   word_last_o,
+  output logic                   word_end_o,
   output logic [LANES-1:0]       word_cw_o,
   output logic [LANES-1:0]       word_bits_o,
   output logic [CNT_W-1:0]       word_count_o,
@@ -47,6 +52,7 @@ module pcp_sel_read
 
   typedef struct packed {
     logic             last;
+    logic             frame_end;
     logic [LANES-1:0] cw;
     logic [LANES-1:0] bits;
     logic [CNT_W-1:0] count;
@@ -60,6 +66,10 @@ module pcp_sel_read
   logic [MASK_ADDR_W-1:0] mask_addr_q;
   logic [CW_RD_LAT-1:0]   cw_pipe_q;
   logic [CW_RD_LAT-1:0]   cw_last_q;
+  logic [CW_RD_LAT-1:0]   cw_end_q;
+  frames_t                frame_q;
+  logic                   word_end;
+  logic                   frame_end;
   logic [LANES-1:0]       lane_valid;
 
   always_comb begin
@@ -74,6 +84,9 @@ module pcp_sel_read
                           ((inflight_q + fifo_count) < FIFO_CNT_W'(FIFO_DEPTH));
   assign cw_rd_en_o     = rd_issue;
   assign cw_rd_addr_o   = CW_ADDR_W'(rd_next_q);
+  assign frame_o        = frame_q;
+  assign word_end       = (rd_next_q + 1'b1 == words_i);
+  assign frame_end      = word_end && (frames_i != '0);
   assign mask_rd_en_o   = mask_en_q;
   assign mask_rd_addr_o = mask_addr_q;
   assign last_read_o    = cw_pipe_q[CW_RD_LAT-1] && cw_last_q[CW_RD_LAT-1];
@@ -81,18 +94,25 @@ module pcp_sel_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_next_q <= '0;
+      frame_q   <= '0;
       mask_en_q <= 1'b0;
       cw_pipe_q <= '0;
       cw_last_q <= '0;
+      cw_end_q  <= '0;
     end else begin
       if (start_i) begin
         rd_next_q <= '0;
+        frame_q   <= '0;
+      end else if (rd_issue && word_end && frame_q != frames_i) begin
+        rd_next_q <= '0;
+        frame_q   <= frame_q + 1'b1;
       end else if (rd_issue) begin
         rd_next_q <= rd_next_q + 1'b1;
       end
       mask_en_q <= rd_issue;
       cw_pipe_q <= {cw_pipe_q[CW_RD_LAT-2:0], rd_issue};
-      cw_last_q <= {cw_last_q[CW_RD_LAT-2:0], rd_issue && (rd_next_q + 1'b1 == words_i)};
+      cw_last_q <= {cw_last_q[CW_RD_LAT-2:0], rd_issue && word_end && (frame_q == frames_i)};
+      cw_end_q  <= {cw_end_q[CW_RD_LAT-2:0], rd_issue && frame_end};
     end
   end
 
@@ -105,6 +125,7 @@ module pcp_sel_read
   // information bit extraction
   logic             ext_valid;
   logic             ext_last;
+  logic             ext_end;
   logic [LANES-1:0] ext_cw;
   logic [LANES-1:0] ext_bits;
   logic [CNT_W-1:0] ext_count;
@@ -114,10 +135,12 @@ module pcp_sel_read
     .rst_ni  (rst_ni),
     .valid_i (cw_pipe_q[CW_RD_LAT-1]),
     .last_i  (cw_last_q[CW_RD_LAT-1]),
+    .end_i   (cw_end_q[CW_RD_LAT-1]),
     .cw_i    (cw_rd_data_i & lane_valid),
     .mask_i  (mask_rd_data_i | ~lane_valid),
     .valid_o (ext_valid),
     .last_o  (ext_last),
+    .end_o   (ext_end),
     .cw_o    (ext_cw),
     .bits_o  (ext_bits),
     .count_o (ext_count)
@@ -139,6 +162,7 @@ module pcp_sel_read
   logic  fifo_in_ready;
 
   assign fifo_in.last  = ext_last;
+  assign fifo_in.frame_end = ext_end;
   assign fifo_in.cw    = ext_cw;
   assign fifo_in.bits  = ext_bits;
   assign fifo_in.count = ext_count;
@@ -160,6 +184,7 @@ module pcp_sel_read
   );
 
   assign word_last_o  = fifo_out.last;
+  assign word_end_o   = fifo_out.frame_end;
   assign word_cw_o    = fifo_out.cw;
   assign word_bits_o  = fifo_out.bits;
   assign word_count_o = fifo_out.count;
@@ -170,6 +195,36 @@ module pcp_sel_read
   `PCP_ASSERT(reads_in_range_a, !rd_issue || rd_next_q < words_i, clk_i, rst_ni)
   `PCP_ASSERT(inflight_range_a, inflight_q <= FIFO_CNT_W'(FIFO_DEPTH), clk_i, rst_ni)
   `PCP_ASSERT(start_not_reading_a, !(start_i && rd_issue), clk_i, rst_ni)
+`ifdef PCP_ASSERTIONS_ON
+  logic    issued_q;
+  logic    issued_end_q;
+  frames_t issued_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q       <= 1'b0;
+      issued_end_q   <= 1'b0;
+      issued_frame_q <= '0;
+    end else if (start_i) begin
+      issued_q <= 1'b0;
+    end else if (rd_issue) begin
+      issued_q       <= 1'b1;
+      issued_end_q   <= word_end;
+      issued_frame_q <= frame_q;
+    end
+  end
+`endif
+
+  `PCP_ASSERT(first_read_at_start_a,
+              !(rd_issue && !issued_q) || (frame_q == '0 && rd_next_q == '0), clk_i, rst_ni)
+  `PCP_ASSERT(
+    frames_in_order_a,
+    !(rd_issue && issued_q) || (issued_end_q ? (frame_q == issued_frame_q + 1'b1 && rd_next_q == '0) : (frame_q == issued_frame_q)),
+    clk_i, rst_ni)
+  `PCP_COVER(frame_read_follows_c, rd_issue && issued_q && issued_end_q, clk_i, rst_ni)
+  `PCP_ASSERT(frame_in_range_a, frame_q <= frames_i, clk_i, rst_ni)
+  `PCP_ASSERT(last_ends_frame_a, !(ext_valid && ext_last && frames_i != '0) || ext_end, clk_i,
+              rst_ni)
   `PCP_ASSERT(flush_not_reading_a, !flush_i || (idle_o && !rd_issue), clk_i, rst_ni)
 
 endmodule

@@ -60,15 +60,27 @@ module pcp_sel_wb
   logic              aborted;
   logic              late_abort;
   logic [15:0]       payload_len;
+  logic [31:0]       frame_len;
   logic [31:0]       byte_len;
   logic [LINE_ADDR_W:0] beats;
 
   assign aborted     = abort_i[tok_q.job.id];
   assign payload_len = tok_q.job.k_len - 16'(tok_q.job.crc_len);
-  assign byte_len    = tok_q.job.flags.out_codeword ?
+  assign frame_len   = tok_q.job.flags.out_codeword ?
                        (32'(1) << (tok_q.job.n_log2 - 4'd3)) :
                        ((32'(payload_len) + 32'd7) >> 3);
   assign beats       = (LINE_ADDR_W + 1)'((byte_len + 32'd15) >> 4);
+
+  // the frames of a packed job follow each other in one transfer
+  logic [31:0] byte_len_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == B_CHECK) begin
+      byte_len_q <= frame_len * (32'(tok_q.job.frames) + 32'd1);
+    end
+  end
+
+  assign byte_len = byte_len_q;
 
   // request
   // an abort registered one cycle late still wins until the request is raised
@@ -201,9 +213,11 @@ module pcp_sel_wb
     if (in_valid_i && in_ready_o) begin
       tok_q <= in_token_i;
     end else if ((state_q == B_CHECK && tok_q.status == ST_OK && aborted) || late_abort) begin
-      tok_q.status <= ST_ABORTED;
+      tok_q.status   <= ST_ABORTED;
+      tok_q.crc_pass <= '0;
     end else if (state_q == B_WAIT && wr_done_valid_i && wr_done_status_i != ST_OK) begin
-      tok_q.status <= wr_done_status_i;
+      tok_q.status   <= wr_done_status_i;
+      tok_q.crc_pass <= '0;
     end
   end
 
@@ -219,5 +233,8 @@ module pcp_sel_wb
               state_q != B_DATA || (beats != '0 && beats <= (LINE_ADDR_W + 1)'(1 << LINE_ADDR_W)),
               clk_i, rst_ni)
   `PCP_ASSERT_KNOWN(done_valid_known_a, wr_done_valid_i, clk_i, rst_ni)
+  `PCP_ASSERT(crc_pass_only_ok_a, !done_valid_o || tok_q.status == ST_OK || tok_q.crc_pass == '0,
+              clk_i, rst_ni)
+  `PCP_ASSERT(result_fits_buffer_a, state_q != B_DATA || byte_len <= 32'(N_MAX / 8), clk_i, rst_ni)
 
 endmodule

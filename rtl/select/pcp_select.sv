@@ -54,6 +54,8 @@ module pcp_select
   localparam int unsigned CNT_W = LANES_LOG2 + 1;
   localparam int unsigned WORD_IDX_W = N_MAX_LOG2 - LANES_LOG2;
   localparam int unsigned LINE_ADDR_W = N_MAX_LOG2 - $clog2(AXI_DATA_W);
+  localparam int unsigned WORD_BYTES_W = $clog2(LANES / 8 + 1);
+  localparam int unsigned FRAME_CNT_W = FRAMES_LOG2 + 1;
 
   if (LANES > AXI_DATA_W || LANES < 16) begin : g_lanes_check
     $error("pcp_select supports 16 to 128 lanes");
@@ -86,6 +88,12 @@ module pcp_select
   logic [15:0]       payload_len;
   logic [WORD_IDX_W:0] words;
 
+  // packed jobs, whose frames are read in turn as ranks
+  logic              pack_job;
+  logic              take_packed;
+  frames_t           read_frame;
+  logic [FRAMES_MAX-1:0] frame_mask;
+
   // list jobs
   path_t             rank;
   logic              retry;
@@ -116,6 +124,9 @@ module pcp_select
   assign words       = (tok_q.job.n_log2 > 4'(LANES_LOG2)) ?
                        (WORD_IDX_W + 1)'(1) << (tok_q.job.n_log2 - 4'(LANES_LOG2)) :
                        (WORD_IDX_W + 1)'(1);
+  assign pack_job      = (tok_q.job.frames != '0);
+  assign take_packed = (job_i.job.frames != '0);
+  assign frame_mask  = FRAMES_MAX'(((FRAMES_MAX + 1)'(2) << tok_q.job.frames) - 1'b1);
 
   // the result buffer is taken at the start of a selection and freed with its last beat
   // every further attempt comes back to the buffer its first attempt holds
@@ -129,6 +140,7 @@ module pcp_select
   logic             rd_last;
   logic             word_valid;
   logic             word_last;
+  logic             word_end;
   logic [LANES-1:0] word_cw;
   logic [LANES-1:0] word_bits;
   logic [CNT_W-1:0] word_count;
@@ -150,6 +162,8 @@ module pcp_select
     .words_i        (words),
     .n_log2_i       (tok_q.job.n_log2),
     .prof_slot_i    (tok_q.prof.order[0]),
+    .frames_i       (tok_q.job.frames),
+    .frame_o        (read_frame),
     .cw_rd_en_o     (cw_rd_en_o),
     .cw_rd_addr_o   (cw_rd_addr_o),
     .cw_rd_data_i   (cw_rd_data_i),
@@ -160,6 +174,7 @@ module pcp_select
     .word_valid_o   (word_valid),
     .word_ready_i   (word_pop),
     .word_last_o    (word_last),
+    .word_end_o     (word_end),
     .word_cw_o      (word_cw),
     .word_bits_o    (word_bits),
     .word_count_o   (word_count),
@@ -167,7 +182,7 @@ module pcp_select
     .last_read_o    (rd_last)
   );
 
-  assign cw_rd_rank_o = rank;
+  assign cw_rd_rank_o = pack_job ? path_t'(read_frame) : rank;
 
   // payload packing and crc check
   logic             pack_in_ready;
@@ -178,42 +193,60 @@ module pcp_select
   logic             crc_idle;
   logic             crc_match;
   logic             pack_clear;
+  logic [CNT_W-1:0] pack_out_bits;
+  logic             pack_out_end;
+  logic [FRAMES_MAX-1:0]  frame_pass;
+  logic [FRAME_CNT_W-1:0] frames_checked;
+  logic             frames_done;
+  logic             crc_init;
+  logic             init_framed;
 
   assign crc_on     = (tok_q.job.crc_len != '0);
   assign pack_clear = take || word_flush || restart;
   assign word_pop   = (state_q == A_RUN) && word_valid && pack_in_ready;
+  assign crc_init   = (take && job_i.status == ST_OK && job_i.job.crc_len != '0) || restart;
+  assign init_framed = !restart && take_packed;
 
   pcp_sel_crc u_crc (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .init_i        ((take && job_i.status == ST_OK && job_i.job.crc_len != '0) || restart),
+    .init_i        (crc_init),
     .init_poly_i   (restart ? tok_q.job.crc_poly : job_i.job.crc_poly),
     .init_len_i    (restart ? tok_q.job.crc_len : job_i.job.crc_len),
     .init_seed_i   (restart ? tok_q.job.crc_init : job_i.job.crc_init),
+    .init_framed_i (init_framed),
+    .init_tail_i   (init_framed ? CNT_W'(payload_len[LANES_LOG2-1:0]) : '0),
     .crc_len_i     (tok_q.job.crc_len),
+    .frames_i      (tok_q.job.frames),
     .payload_len_i (payload_len),
     .clear_i       (pack_clear),
     .in_valid_i    (word_pop),
     .in_ready_o    (pack_in_ready),
     .in_bits_i     (word_bits),
     .in_count_i    (word_count),
+    .in_end_i      (word_end),
     .tail_i        (state_q == A_TAIL),
     .empty_o       (pack_empty),
     .word_valid_o  (pack_out_valid),
     .word_taken_o  (pack_out_taken),
     .word_o        (pack_out_word),
+    .word_bits_o   (pack_out_bits),
+    .word_end_o    (pack_out_end),
     .idle_o        (crc_idle),
-    .match_o       (crc_match)
+    .match_o       (crc_match),
+    .frame_pass_o  (frame_pass),
+    .frames_checked_o (frames_checked),
+    .frames_done_o (frames_done)
   );
 
   // path choice
-  assign crc_done = (state_q == A_CRC) && (!crc_on || crc_idle);
+  assign crc_done = (state_q == A_CRC) && (!crc_on || (pack_job ? frames_done : crc_idle));
 
   pcp_sel_path u_path (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .take_i       (take),
-    .paths_i      (tok_q.paths),
+    .paths_i      (pack_job ? LIST_W'(1) : tok_q.paths),
     .crc_on_i     (crc_on),
     .quiet_i      (quiet),
     .check_done_i (crc_done),
@@ -258,9 +291,12 @@ module pcp_select
     .decide_tag_o    (decide_tag_o)
   );
 
-  // result lines of 128 bits
-  logic                   line_in;
-  logic [LANES-1:0]       line_word;
+  // result lines of 128 bits, each frame of a packed job from its own byte
+  logic                    line_in;
+  logic [LANES-1:0]        line_word;
+  logic [WORD_BYTES_W-1:0] line_bytes;
+  logic [WORD_BYTES_W-1:0] cw_bytes;
+  logic                    line_end;
   logic                   res_wr_en;
   logic                   res_rd_en;
   logic [LINE_ADDR_W-1:0] res_rd_addr;
@@ -269,6 +305,17 @@ module pcp_select
   assign line_in   = !quiet && (tok_q.job.flags.out_codeword ? word_pop :
                                  (pack_out_taken && state_q != A_DRAIN));
   assign line_word = tok_q.job.flags.out_codeword ? word_cw : pack_out_word;
+  assign line_end  = tok_q.job.flags.out_codeword ? word_end : pack_out_end;
+  assign cw_bytes  = (tok_q.job.n_log2 >= 4'(LANES_LOG2)) ? WORD_BYTES_W'(LANES / 8) :
+                     WORD_BYTES_W'(32'(1) << (tok_q.job.n_log2 - 4'd3));
+
+  always_comb begin
+    line_bytes = WORD_BYTES_W'(LANES / 8);
+    if (pack_job) begin
+      line_bytes = tok_q.job.flags.out_codeword ? cw_bytes :
+                   WORD_BYTES_W'((pack_out_bits + CNT_W'(7)) >> 3);
+    end
+  end
 
   pcp_sel_line u_line (
     .clk_i      (clk_i),
@@ -276,6 +323,7 @@ module pcp_select
     .clear_i    (take || restart),
     .in_valid_i (line_in),
     .in_word_i  (line_word),
+    .in_bytes_i (line_bytes),
     .flush_i    ((state_q == A_FLUSH) && !quiet),
     .wr_en_o    (res_wr_en),
     .rd_en_i    (res_rd_en),
@@ -388,6 +436,7 @@ module pcp_select
     if (take) begin
       tok_q               <= job_i;
       tok_q.crc_ok        <= 1'b0;
+      tok_q.crc_pass      <= '0;
       tok_q.chase.passed  <= 1'b0;
       if (take_again) begin
         tok_q.select_cycles <= tok_q.select_cycles;
@@ -395,7 +444,8 @@ module pcp_select
     end else begin
       case (state_q)
         A_CRC: begin
-          tok_q.crc_ok        <= found;
+          tok_q.crc_ok        <= pack_job ? (crc_on && frame_pass == frame_mask) : found;
+          tok_q.crc_pass      <= (pack_job && crc_on) ? frame_pass : '0;
           tok_q.select_cycles <= (final_pass || quiet) ? cycles_q : mark_q;
           if (rewrite) begin
             tok_q.chase.passed <= 1'b1;
@@ -488,15 +538,38 @@ module pcp_select
 
   assign pushed_ok     = handoff_push && (tok_q.status == ST_OK) && !aborted;
   assign again_ok      = take_again && (job_i.status == ST_OK);
+
+  // bytes and frames in the result buffer so far
+  logic [15:0]            result_bytes_q;
+  logic [FRAME_CNT_W-1:0] frames_out_q;
+  logic [15:0]            frame_bytes;
+
+  assign frame_bytes = tok_q.job.flags.out_codeword ? (16'(1) << (tok_q.job.n_log2 - 4'd3)) :
+                       ((payload_len + 16'd7) >> 3);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_bytes_q <= '0;
+      frames_out_q   <= '0;
+    end else if (take) begin
+      result_bytes_q <= '0;
+      frames_out_q   <= '0;
+    end else if (line_in && pack_job) begin
+      result_bytes_q <= result_bytes_q + 16'(line_bytes);
+      if (line_end) begin
+        frames_out_q <= frames_out_q + 1'b1;
+      end
+    end
+  end
   assign more_attempts = attempt_follows(
-      tok_q.status,
-      tok_q.job.flags.adaptive,
-      crc_on,
-      tok_q.job.flags.chase_t,
-      tok_q.job.flags.chase_p,
-      tok_q.attempts,
-      tok_q.chase.ran,
-      tok_q.chase.pattern
+    tok_q.status,
+    tok_q.job.flags.adaptive,
+    crc_on,
+    tok_q.job.flags.chase_t,
+    tok_q.job.flags.chase_p,
+    tok_q.attempts,
+    tok_q.chase.ran,
+    tok_q.chase.pattern
   );
 `endif
 
@@ -532,6 +605,42 @@ module pcp_select
               clk_i, rst_ni)
   `PCP_ASSERT(paths_range_a, !take || job_i.paths <= LIST_W'(L_MAX), clk_i, rst_ni)
   `PCP_ASSERT(restart_quiet_a, !restart || (rd_idle && !word_valid && pack_empty), clk_i, rst_ni)
+  `PCP_ASSERT(
+    frame_result_at_offset_a,
+    !(line_in && line_end && pack_job) || (32'(result_bytes_q) + 32'(line_bytes) == (32'(frames_out_q) + 1) * 32'(frame_bytes)),
+    clk_i, rst_ni)
+  `PCP_ASSERT(frames_written_in_order_a,
+              !(line_in && pack_job) || frames_out_q <= FRAME_CNT_W'(tok_q.job.frames), clk_i,
+              rst_ni)
+  `PCP_ASSERT(
+    every_frame_written_a,
+    !(pushed_ok && pack_job && !quiet) || frames_out_q == FRAME_CNT_W'(tok_q.job.frames) + 1'b1,
+    clk_i, rst_ni)
+  `PCP_ASSERT(packed_crc_never_rebuilt_a, !(restart && pack_job), clk_i, rst_ni)
+  `PCP_ASSERT(
+    packed_single_attempt_a,
+    !(take && take_packed && job_i.status == ST_OK) || (job_i.list_used == LIST_W'(1) && job_i.attempts == attempts_t'(1) && !take_again),
+    clk_i, rst_ni)
+  `PCP_ASSERT(
+    crc_pass_packed_ok_only_a,
+    !handoff_push || tok_q.crc_pass == '0 || (pack_job && crc_on && tok_q.status == ST_OK), clk_i,
+    rst_ni)
+  `PCP_ASSERT(crc_pass_within_frames_a, (tok_q.crc_pass & ~frame_mask) == '0 || state_q == A_IDLE,
+              clk_i, rst_ni)
+  `PCP_ASSERT(
+    crc_ok_every_frame_a,
+    !(handoff_push && pack_job) || tok_q.crc_ok == (crc_on && tok_q.crc_pass == frame_mask), clk_i,
+    rst_ni)
+  `PCP_COVER(
+    packed_mixed_pass_c,
+    handoff_push && pack_job && tok_q.status == ST_OK && tok_q.crc_pass != '0 && tok_q.crc_pass != frame_mask,
+    clk_i, rst_ni)
+  `PCP_COVER(packed_tail_table_c, crc_init && init_framed && payload_len[LANES_LOG2-1:0] != '0,
+             clk_i, rst_ni)
+  `PCP_COVER(frame_read_over_crc_c,
+             cw_rd_en_o && pack_job && crc_on && FRAME_CNT_W'(read_frame) > frames_checked, clk_i,
+             rst_ni)
+  `PCP_COVER(packed_aborted_c, (state_q == A_DRAIN) && pack_job, clk_i, rst_ni)
   `PCP_ASSERT(single_rank_a,
               (state_q == A_IDLE) || tok_q.paths > LIST_W'(1) || (rank == '0 && !retry), clk_i,
               rst_ni)
