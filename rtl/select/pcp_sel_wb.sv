@@ -76,7 +76,7 @@ module pcp_sel_wb
 
   always_ff @(posedge clk_i) begin
     if (state_q == B_CHECK) begin
-      byte_len_q <= frame_len * (32'(tok_q.job.frames) + 32'd1);
+      byte_len_q <= 32'(16'(frame_len) * (6'(tok_q.job.frames) + 6'd1));
     end
   end
 
