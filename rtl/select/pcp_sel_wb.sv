@@ -60,23 +60,28 @@ module pcp_sel_wb
   logic              aborted;
   logic              late_abort;
   logic [15:0]       payload_len;
-  logic [31:0]       frame_len;
+  logic [15:0]       frame_len;
+  logic [5:0]        frame_count;
+  logic [21:0]       total_len;
   logic [31:0]       byte_len;
   logic [LINE_ADDR_W:0] beats;
 
   assign aborted     = abort_i[tok_q.job.id];
   assign payload_len = tok_q.job.k_len - 16'(tok_q.job.crc_len);
   assign frame_len   = tok_q.job.flags.out_codeword ?
-                       (32'(1) << (tok_q.job.n_log2 - 4'd3)) :
-                       ((32'(payload_len) + 32'd7) >> 3);
+                       (16'(1) << (tok_q.job.n_log2 - 4'd3)) :
+                       16'((17'(payload_len) + 17'd7) >> 3);
   assign beats       = (LINE_ADDR_W + 1)'((byte_len + 32'd15) >> 4);
 
   // the frames of a packed job follow each other in one transfer
+  assign frame_count = 6'(tok_q.job.frames) + 6'd1;
+  assign total_len   = 22'(frame_len) * 22'(frame_count);
+
   logic [31:0] byte_len_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == B_CHECK) begin
-      byte_len_q <= 32'(16'(frame_len) * (6'(tok_q.job.frames) + 6'd1));
+      byte_len_q <= 32'(total_len);
     end
   end
 
