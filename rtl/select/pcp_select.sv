@@ -539,6 +539,17 @@ module pcp_select
   assign pushed_ok     = handoff_push && (tok_q.status == ST_OK) && !aborted;
   assign again_ok      = take_again && (job_i.status == ST_OK);
 
+  assign more_attempts = attempt_follows(
+      tok_q.status,
+      tok_q.job.flags.adaptive,
+      crc_on,
+      tok_q.job.flags.chase_t,
+      tok_q.job.flags.chase_p,
+      tok_q.attempts,
+      tok_q.chase.ran,
+      tok_q.chase.pattern
+  );
+
   // bytes and frames in the result buffer so far
   logic [15:0]            result_bytes_q;
   logic [FRAME_CNT_W-1:0] frames_out_q;
@@ -561,16 +572,6 @@ module pcp_select
       end
     end
   end
-  assign more_attempts = attempt_follows(
-    tok_q.status,
-    tok_q.job.flags.adaptive,
-    crc_on,
-    tok_q.job.flags.chase_t,
-    tok_q.job.flags.chase_p,
-    tok_q.attempts,
-    tok_q.chase.ran,
-    tok_q.chase.pattern
-  );
 `endif
 
   // checks
