@@ -20,7 +20,7 @@ DATA_PNR_TESTS := list_every_n list_leaf_roots list_rate_matching list_tied_metr
   list_right_child_forks list_back_to_back list_abort_sweep list_out_codeword list_l32_every_n \
   list_l32_leaf_roots list_l32_repspc_forks list_l32_rate_matching list_l32_trailing_rate0 list_l32_tied_metrics \
   list_l32_wrong_path_passes_crc list_l32_adaptive list_l32_chase list_l32_abort_sweep list_l32_back_to_back \
-  list_l32_validation packed_validation
+  list_l32_validation packed_validation packed_layout_frames packed_leaf_roots
 
 $(DATA_BUILD)/vl/Vpcp_top: $(DATA_DEPS) $(COV_STAMP)
 	@mkdir -p $(@D)
@@ -78,7 +78,8 @@ test-data: $(DATA_MODELS)
 DATA_REDUCED            := nolist nocombine
 DATA_REDUCED_CPP        := $(wildcard dv/data/test_list.cpp dv/data/test_list32.cpp dv/data/test_adaptive.cpp \
   dv/data/test_combine.cpp \
-  dv/data/test_random.cpp dv/data/test_chase.cpp dv/data/test_packed.cpp)
+  dv/data/test_random.cpp dv/data/test_chase.cpp dv/data/test_packed.cpp \
+  dv/data/test_packed_decode.cpp)
 DATA_REDUCED_nolist     := ^((list|adaptive|packed)_|chase_(pattern_passes|all_patterns_fail|abort_each_pattern|reset)$$)
 DATA_REDUCED_nocombine  := ^((comb|packed)_|chase_(combine_out_codeword|ranking)$$)
 DATA_TRAFFIC_nolist     := random_traffic_1
