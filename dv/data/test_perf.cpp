@@ -316,3 +316,120 @@ PCP_TEST(perf_adaptive_l32) {
   check(retries >= 5 && retries <= 60, "%u of %d adaptive jobs retried at the FER 1e-2 point", retries, frames);
   check(plain_retries == 0, "%u jobs at L = 1 report two attempts", plain_retries);
 }
+
+namespace {
+
+// the build with packed decode, as the specification defines it
+Build packed_target() {
+  Build b = build();
+  b.pack_decode_en = true;
+  return b;
+}
+
+// a packed job of the given frames, checked in full by the environment against the model
+uint64_t queue_packed(DataEnv& env, const std::vector<uint8_t>& frozen, Descriptor d,
+                      const std::vector<std::vector<uint8_t>>& inputs, const std::string& what) {
+  env.make_room(true);
+  d.frames = uint8_t(inputs.size() - 1);
+  d.tag = env.next_tag++;
+  d.profile_id = env.profile_for(frozen);
+  const std::vector<uint8_t> mask = pack_bits(frozen);
+  std::vector<uint8_t> input;
+  for (const auto& frame : inputs) input.insert(input.end(), frame.begin(), frame.end());
+  d.mask_addr = env.place(mask, mask.size(), false, 1);
+  d.in_addr = env.place(input, input.size(), false, 1);
+  const DecodeJob job = decode_job(d, 0, mask, input, {}, packed_target(), true);
+  Expect e;
+  e.record = job.record;
+  e.output = job.output;
+  e.bound = job.bound;
+  e.check_output = job.record.status == ST_OK;
+  d.out_addr = env.place({}, decode_out_bytes(d, int(inputs.size())), false, 1, &e.out);
+  const uint16_t index = env.put(true, d, e);
+  env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + PCP_DESC_FRAMES, d.frames);
+  JobInfo& j = env.info[d.tag];
+  j.bound = job.bound;
+  j.what = what;
+  j.start_cycle = env.tb.cycle();
+  return job.bound;
+}
+
+}  // namespace
+
+// Packed decode jobs of 32 frames at N = 32, 64, 128 and 256 and of (1024, 512), K = N/2, against the
+// packed bound, and frames per 1,000 cycles from the doorbell to the last record beside the same
+// frames as single jobs, at the default memory latency
+PCP_TEST(perf_packed_decode) {
+  struct Row {
+    int n;
+    int k;
+    int crc_len;
+  };
+  const Row rows[] = {{5, 16, 6}, {6, 32, 11}, {7, 64, 11}, {8, 128, 11}, {10, 512, 11}};
+  const int frames = 32;
+  const int jobs = 4;
+  for (const Row& row : rows) {
+    DataEnv env(AxiMemConfig::fast());
+    env.power_on();
+    env.start(8, 4, 8, PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN | PCP_CTRL_PACK_EN);
+    const uint32_t cap = env.rd(PCP_CAP);
+    check(cap & PCP_CAP_PACK_DEC_EN, "CAP %08x: bit 19 reads 0, so packed decode jobs complete UNSUPPORTED", cap);
+    const std::vector<uint8_t> frozen = frozen_bhattacharyya(row.n, row.k, 2.0);
+    const Descriptor d = code_desc(row.n, row.k, 1 << row.n, row.crc_len);
+    const double rate = double(row.k - row.crc_len) / d.e;
+    std::vector<std::vector<uint8_t>> inputs;
+    for (int f = 0; f < frames * jobs; ++f) {
+      const std::vector<uint8_t> payload = random_bits(row.k - row.crc_len, env.rng);
+      const std::vector<uint8_t> codeword = encode_codeword(attach_crc(payload, row.crc_len, d.crc_poly, d.crc_init), frozen);
+      inputs.push_back(transmitted(awgn(codeword, 3.0, rate, env.rng()), d.e, false));
+    }
+    char label[64];
+    std::snprintf(label, sizeof label, "(%d, %d) C=%d", 1 << row.n, row.k, row.crc_len);
+
+    // packed jobs, then the same frames as single jobs
+    uint64_t bound = 0;
+    for (int job = 0; job < jobs; ++job)
+      bound = queue_packed(env, frozen, d,
+                           std::vector<std::vector<uint8_t>>(inputs.begin() + job * frames,
+                                                             inputs.begin() + (job + 1) * frames),
+                           std::string("perf packed ") + label);
+    uint64_t start = env.tb.cycle();
+    env.doorbell(true);
+    Arrivals arrivals;
+    wait_records(env, jobs, arrivals, 4000000);
+    const double packed_span = double(arrivals.decode.back() - start);
+    double worst = 0;
+    unsigned ok = 0;
+    for (const CplRecord& r : env.records) {
+      worst = std::max(worst, double(r.c.cycles) / double(bound));
+      ok += r.c.status == ST_OK ? 1 : 0;
+    }
+
+    const size_t first_single = env.records.size();
+    for (const auto& input : inputs) env.decode(frozen, d, input, false, std::string("perf single ") + label);
+    start = env.tb.cycle();
+    env.doorbell(true);
+    Arrivals singles;
+    wait_records(env, frames * jobs, singles, 8000000);
+    const double single_span = double(singles.decode.back() - start);
+    unsigned single_ok = 0;
+    for (size_t i = first_single; i < env.records.size(); ++i) single_ok += env.records[i].c.status == ST_OK ? 1 : 0;
+    check(single_ok == unsigned(frames * jobs), "%s: %u of %d single jobs OK", label, single_ok, frames * jobs);
+
+    const double single_rate = 1000.0 * frames * jobs / single_span;
+    if (!check(ok == unsigned(jobs), "%s: %u of %d packed jobs of %d frames OK, so no packed figure is measured",
+               label, ok, jobs, frames)) {
+      std::printf("perf: %s packed F=%d not measured; single jobs %.1f frames per 1,000 cycles\n", label, frames,
+                  single_rate);
+      continue;
+    }
+    const double packed_rate = 1000.0 * frames * jobs / packed_span;
+    std::printf("perf: %s packed F=%d bound %llu cycles, worst decode cycles %.0f, ratio %.3f (target 1.1)\n", label,
+                frames, (unsigned long long)bound, worst * double(bound), worst);
+    std::printf("perf: %s packed F=%d %.1f frames per 1,000 cycles end to end, single jobs %.1f%s\n", label, frames,
+                packed_rate, single_rate, row.n == 5 ? " (target 160 packed)" : "");
+    check(worst <= 1.1, "%s: packed decode cycles %.3f times the packed bound, target 1.1", label, worst);
+    if (row.n == 5)
+      check(packed_rate >= 160, "%s: %.1f packed frames per 1,000 cycles, target 160", label, packed_rate);
+  }
+}
