@@ -203,6 +203,9 @@ struct Counts {
   unsigned faults[int(Fault::kinds)] = {}, fault_pairs = 0;
   unsigned stops = 0, block_resets = 0, full_resets = 0, lost = 0, ring_faults = 0, record_faults = 0;
 
+  // packed decode jobs, queued only where CAP bit 19 is set
+  unsigned packed = 0, packed_frames = 0;
+
   // jobs at L or Lmax of 16 and 32
   Wide wide[2];
   unsigned wide_added = 0;

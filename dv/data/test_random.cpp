@@ -22,6 +22,9 @@ class Traffic : public TrafficChecks {
   uint16_t fresh_profile = kFaultProfile;
   uint32_t ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
   bool published[2] = {true, true};
+
+  // CAP bit 19: packed decode jobs join the traffic only where it is set
+  bool packing = false;
   bool quiet = false;
   uint64_t last_edge = 0;
 
@@ -175,11 +178,12 @@ class Traffic : public TrafficChecks {
     job.index = env.put(decode, d, e);
     job.entry = env.entry_addr(ring, job.index, kDescBytes);
 
-    // junk in the reserved bytes
+    // junk in the reserved bytes; with PACK_EN set byte 0x0D is FRAMES
     if (chance(30)) {
       env.mem.wr8(job.entry + 0x0D, uint8_t(rng()));
       env.mem.wr64(job.entry + 0x38, rng());
     }
+    if (packing) env.mem.wr8(job.entry + PCP_DESC_FRAMES, d.frames);
     order.push_back(d.tag);
     jobs[d.tag] = job;
     published[decode ? 0 : 1] = false;
@@ -297,6 +301,66 @@ class Traffic : public TrafficChecks {
     }
     ++counts.decode;
     counts.k_differs += job.k_differs ? 1 : 0;
+    submit(true, d, e, job);
+  }
+
+  // F frames of one short code at L = 1, within the packed limit of N_MAX
+  void packed_job_random() {
+    Build accepted = build_accepted();
+    accepted.pack_decode_en = true;
+    const unsigned n = pick(5, 8);
+    unsigned frames = pick(2, 32);
+    auto padded = [](unsigned count) {
+      unsigned p = 1;
+      while (p < count) p <<= 1;
+      return p;
+    };
+    while (frames > 2 && (padded(frames) << n) > (1u << accepted.n_max_log2)) frames /= 2;
+    Code code = make_code(n);
+    const std::pair<uint16_t, uint8_t> key{uint16_t(pick(0, 5)), uint8_t(code.n)};
+    claim_profile(key, code);
+
+    const unsigned weight = unsigned(mask_weight(code.frozen));
+    Descriptor d;
+    d.tag = next_tag++;
+    d.n_log2 = uint8_t(code.n);
+    d.list_size = 1;
+    d.e = uint16_t(code.e);
+    d.k = uint16_t(weight);
+    d.profile_id = key.first;
+    d.comb_addr = rng();
+    d.frames = uint8_t(frames - 1);
+    fill_crc(d, weight);
+    d.flags = uint16_t((code.puncture ? PCP_FLAG_PUNCTURE : 0) | (chance(20) ? PCP_FLAG_OUT_CODEWORD : 0) |
+                       (chance(25) ? PCP_FLAG_IN_SG : 0) | (chance(25) ? PCP_FLAG_OUT_SG : 0));
+    Job job;
+    job.key = key;
+    job.mode = Mode::single;
+    std::vector<uint8_t> input;
+    for (unsigned f = 0; f < frames; ++f) {
+      const std::vector<uint8_t> one = frame(code, d, weight, 60, &job);
+      input.insert(input.end(), one.begin(), one.end());
+    }
+
+    // the frames are checked against the model's packed decode, not one by one
+    job.noiseless = false;
+    job.payload.clear();
+    job.codeword.clear();
+    const std::vector<uint8_t> mask = pack_bits(code.frozen);
+    job.mask_bytes = mask;
+    job.input_bytes = input;
+    job.frozen = code.frozen;
+    job.mask = place(mask, mask.size(), false, &d.mask_addr, &job.lists);
+    job.input = place(input, input.size(), d.flags & PCP_FLAG_IN_SG, &d.in_addr, &job.lists);
+    job.output = place({}, decode_out_bytes(d, int(frames)), d.flags & PCP_FLAG_OUT_SG, &d.out_addr, &job.lists);
+    job.desc = d;
+    const DecodeJob model = decode_job(d, 0, mask, input, {}, accepted, true);
+    if (!model.modelled) fatal("the model does not cover packed decode tag %08x", d.tag);
+    Expect e;
+    set_expect(job, e, model);
+    ++counts.decode;
+    ++counts.packed;
+    counts.packed_frames += frames;
     submit(true, d, e, job);
   }
 
@@ -1426,7 +1490,7 @@ class Traffic : public TrafficChecks {
     resetting = false;
     irq_enable = chance(70) ? 0xF : PCP_IRQ_CPL;
     env.wr(PCP_IRQ_ENABLE, irq_enable);
-    ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN;
+    ctrl = PCP_CTRL_DEC_EN | PCP_CTRL_ENC_EN | PCP_CTRL_CPL_EN | (packing ? PCP_CTRL_PACK_EN : 0);
     env.start(pick(1, 4), pick(1, 4), pick(1, 4), ctrl);
     note("cycle %llu: restart with %u decode entries at %llx, %u encode entries at %llx, %u records",
          (unsigned long long)env.tb.cycle(), env.dec.size(), (unsigned long long)env.dec.base, env.enc.size(),
@@ -1489,6 +1553,7 @@ class Traffic : public TrafficChecks {
 
   void run(const Variant& variant) {
     env.power_on();
+    if (packing) ctrl |= PCP_CTRL_PACK_EN;
     watch_irq();
     irq_enable = chance(70) ? 0xF : PCP_IRQ_CPL;
     env.wr(PCP_IRQ_ENABLE, irq_enable);
@@ -1555,6 +1620,8 @@ class Traffic : public TrafficChecks {
         ring_fault();
       else if (roll < 30)
         comb_job_random();
+      else if (roll < 62 && packing && chance(25))
+        packed_job_random();
       else if (roll < 62)
         decode_job_random();
       else
@@ -1641,6 +1708,10 @@ class Traffic : public TrafficChecks {
       check(counts.list_breaks_seen > 0, "no combining list failed on the write-back's walk");
     }
     check(counts.faulted_aborts > 0, "no abort was aimed at a job with an injected error");
+    if (packing) {
+      check(counts.packed > 0, "no packed decode job was queued with CAP bit 19 set");
+      std::printf("  packed decode: %u jobs of %u frames\n", counts.packed, counts.packed_frames);
+    }
     check(counts.late_ok > 0 && counts.either_timed > 0,
           "no OK job was checked against an abort written after its last input beat (%u late aims, %u OK, %u timed)",
           counts.late_aims, counts.late_ok, counts.either_timed);
@@ -1700,7 +1771,17 @@ void random_traffic(const Variant& variant) {
   // the suite seed moves the traffic only when it differs from the default of 1
   const uint64_t seed = variant.seed ^ (options().seed - 1) * 0x9E3779B97F4A7C15ULL;
   test_state().seed = seed;
+
+  // Software reads CAP before it queues packed jobs. The read runs on a model of its own, so that
+  // the traffic keeps every cycle and draw of a build without packed decode while bit 19 reads 0.
+  bool packing = false;
+  {
+    Env probe(AxiMemConfig::fast());
+    probe.power_on();
+    packing = probe.rd(PCP_CAP) & PCP_CAP_PACK_DEC_EN;
+  }
   Traffic traffic(traffic_memory(seed), seed);
+  traffic.packing = packing;
   traffic.run({seed, variant.jobs});
 }
 
