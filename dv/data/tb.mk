@@ -51,7 +51,7 @@ DATA_JOBS ?= $(if $(FAIL_FAST),1,$(JOBS))
 DATA_PNR_JOBS ?= $(DATA_JOBS)
 DATA_FIRST := review_dr23_abort_sweep random_traffic_2 profile_cache random_traffic_1 random_traffic_3 \
   adaptive_abort_sweep chase_abort_each_pattern stage_errors list_codes list_right_child_forks list_out_codeword \
-  list_abort_sweep
+  list_abort_sweep packed_back_to_back packed_noiseless_every_n
 data_run = PCP_PYTHON=$(DATA_PYTHON) PCP_DATA_BUILD=$(2) $(1)/vl/Vpcp_top +seed=$(DATA_SEED) +jobs=$(3) \
   $(DATA_FIRST:%=+first=%) +after_all=cover_points +coverage_dir=$(2)
 

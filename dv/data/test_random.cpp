@@ -1708,10 +1708,7 @@ class Traffic : public TrafficChecks {
       check(counts.list_breaks_seen > 0, "no combining list failed on the write-back's walk");
     }
     check(counts.faulted_aborts > 0, "no abort was aimed at a job with an injected error");
-    if (packing) {
-      check(counts.packed > 0, "no packed decode job was queued with CAP bit 19 set");
-      std::printf("  packed decode: %u jobs of %u frames\n", counts.packed, counts.packed_frames);
-    }
+    if (packing) check(counts.packed > 0, "no packed decode job was queued with CAP bit 19 set");
     check(counts.late_ok > 0 && counts.either_timed > 0,
           "no OK job was checked against an abort written after its last input beat (%u late aims, %u OK, %u timed)",
           counts.late_aims, counts.late_ok, counts.either_timed);
@@ -1764,6 +1761,7 @@ class Traffic : public TrafficChecks {
                 counts.abort_late, counts.abort_failed, counts.abort_no_effect, counts.aborted_seen, counts.stops,
                 counts.block_resets, counts.full_resets, counts.lost, counts.ring_faults, counts.record_faults, counts.flushes, counts.mask_changes, counts.lags,
                 counts.cpl_full, (unsigned long long)env.tb.cycle());
+    if (packing) std::printf("  packed decode: %u jobs of %u frames\n", counts.packed, counts.packed_frames);
   }
 };
 
