@@ -28,10 +28,10 @@ package pcp_pkg;
   localparam int unsigned LIST_W = L_MAX_LOG2 + 1;
   localparam int unsigned CRC_MAX = 24;
 
-  // packed jobs, which no build accepts until the packed data paths are built
+  // packed jobs: decode needs the path slots of list decoding, and encode is not built yet
   localparam int unsigned FRAMES_MAX = 32;
   localparam int unsigned FRAMES_LOG2 = $clog2(FRAMES_MAX);
-  localparam bit PACK_DEC_EN = 1'b0;
+  localparam bit PACK_DEC_EN = LIST_EN;
   localparam bit PACK_ENC_EN = 1'b0;
 
   // identity

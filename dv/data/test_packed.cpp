@@ -193,7 +193,8 @@ void finish_batch(DataEnv& env, const std::vector<Queued>& batch) {
 }  // namespace
 
 // DR-42: junk in byte 0x0D with PACK_EN clear leaves every job kind as with a clean byte, and
-// with PACK_EN set the byte is FRAMES, which this release rejects above one frame
+// with PACK_EN set the byte is FRAMES. A job of more than one frame that the build accepts is
+// left to packed_frames_byte_enabled, whose buffers hold every frame.
 PCP_TEST(packed_frames_byte) {
   DataEnv env;
   env.power_on();
@@ -235,6 +236,7 @@ PCP_TEST(packed_frames_byte) {
   for (uint8_t frames : {0x00, 0x03, 0x1F, 0xFF}) {
     for (PackedJob job : kinds) {
       job.desc.frames = frames;
+      if (frames != 0 && validate(job.desc, job.decode, build(), true) == ST_OK) continue;
       batch.push_back(queue(env, job, true));
       const uint8_t status = batch.back().expected.status;
       if (frames == 0) {
@@ -297,7 +299,8 @@ PCP_TEST(packed_validation) {
     const char* what;
     bool decode;
     Descriptor desc;
-    // the status the rule gives in every build, or 0 where the build decides
+    // the status the rule gives in every build, or 0 where the build decides: OK where it
+    // accepts packed decode and the frames fit its N_MAX, INVALID or UNSUPPORTED otherwise
     uint8_t status;
   };
   auto with = [](Descriptor d, int frames) {
@@ -324,12 +327,12 @@ PCP_TEST(packed_validation) {
       {"F = 5 at N = 4096", true, with(code_desc(12, 2048, 4096, 11), 5), 0},
       {"F = 16 at N = 256", true, with(code_desc(8, 128, 256, 11), 16), 0},
       {"F = 17 at N = 256", true, with(code_desc(8, 128, 256, 11), 17), 0},
-      {"F = 32 at N = 128", true, with(code_desc(7, 64, 128, 11), 32), ST_UNSUPPORTED},
-      {"F = 2 at N = 32", true, with(code_desc(5, 16, 32, 0), 2), ST_UNSUPPORTED},
+      {"F = 32 at N = 128", true, with(code_desc(7, 64, 128, 11), 32), 0},
+      {"F = 2 at N = 32", true, with(code_desc(5, 16, 32, 0), 2), 0},
       {"F = 32 at N = 1024", true, with(plain, 32), 0},
       {"F = 2 OUT_CODEWORD with scatter lists", true,
-       with(code_desc(10, 512, 1001, 11, PCP_FLAG_OUT_CODEWORD | PCP_FLAG_IN_SG | PCP_FLAG_OUT_SG), 2), ST_UNSUPPORTED},
-      {"F = 3 punctured", true, with(code_desc(10, 512, 1001, 11, PCP_FLAG_PUNCTURE), 3), ST_UNSUPPORTED},
+       with(code_desc(10, 512, 1001, 11, PCP_FLAG_OUT_CODEWORD | PCP_FLAG_IN_SG | PCP_FLAG_OUT_SG), 2), 0},
+      {"F = 3 punctured", true, with(code_desc(10, 512, 1001, 11, PCP_FLAG_PUNCTURE), 3), 0},
       {"F = 2 encode", false, with(plain, 2), ST_UNSUPPORTED},
       {"F = 32 encode at N = 32768", false, with(code_desc(15, 16384, 32768, 11), 32), 0},
       {"F = 7 encode punctured with scatter lists", false,
@@ -355,9 +358,11 @@ PCP_TEST(packed_validation) {
       check(status == rule.status, "%s: the model gives %s, the rule %s", rule.what, status_name(status).c_str(),
             status_name(rule.status).c_str());
     else
-      check(status == ST_INVALID || status == ST_UNSUPPORTED, "%s: the model gives %s", rule.what,
-            status_name(status).c_str());
+      check(status == ST_INVALID || status == ST_UNSUPPORTED || (rule.decode && pack_decode_accepted(build())),
+            "%s: the model gives %s", rule.what, status_name(status).c_str());
     note("%s: %s in this build", rule.what, status_name(status).c_str());
+    // a descriptor that passes is decoded by the packed decode tests, with buffers of its own
+    if (status == ST_OK) continue;
     Descriptor d = rule.desc;
     d.tag = env.next_tag++;
     d.mask_addr = 0xDEAD'0000ULL + env.rng() % 0x1000;

@@ -204,13 +204,13 @@ struct Completion {
 std::vector<uint8_t> pack_completion(const Completion& record);
 Completion unpack_completion(const std::vector<uint8_t>& bytes);
 
-// the packed data paths are built in no configuration of this release
+// the build's parameters; packed encode is not built in any configuration yet
 struct Build {
   int lanes = 64;
   int n_max_log2 = 15;
   bool list_en = true;
   bool combine_en = true;
-  bool pack_decode_en = false;
+  bool pack_decode_en = true;
   bool pack_encode_en = false;
 };
 
