@@ -354,11 +354,11 @@ read as zero, and W1C bits are cleared by writing one.
      - 0000_0000
      - consumer index in bits 15:0, written by software
 
-CAP bit 19 is set only in builds in which packed decode jobs work, and never
-in the build without list decoding. CAP bit 20 is set only in builds in which
-packed encode jobs work. The packed data paths are not built in this release,
-so both bits read 0 in every build. PACK_EN enables the ``FRAMES`` field of
-the descriptors (see Packed jobs).
+CAP bit 19 is set only in builds in which packed decode jobs work, which are
+the builds with list decoding. CAP bit 20 is set only in builds in which
+packed encode jobs work. The packed encode path is not built in this release,
+so bit 20 reads 0 in every build. PACK_EN enables the ``FRAMES`` field of the
+descriptors (see Packed jobs).
 
 Unused bits read as zero. ``BASE`` and ``SIZE_LOG2`` writes are ignored while
 the ring's enable bit in ``CTRL`` is set. A ``SIZE_LOG2`` value above 15 is
@@ -666,8 +666,9 @@ two. None of them applies while ``PACK_EN`` is clear, whatever byte 0x0D
 holds. With the default N_MAX the packed decode limit allows F up to 8 at
 N = 4,096, 16 at N = 2,048 and 32 up to N = 1,024, and with an N_MAX of 4,096
 it allows F of 32 up to N = 128. Encode jobs have no limit on F · N. Every
-packed job with F above 1 that passes the other checks completes UNSUPPORTED
-in this release, because CAP bits 19 and 20 are clear.
+packed encode job with F above 1 that passes the other checks completes
+UNSUPPORTED in this release, because CAP bit 20 is clear, and so does every
+packed decode job in the build without list decoding.
 
 After the descriptor checks, the decoder compares K with the number of clear
 bits in the frozen mask. A job whose K differs completes INVALID without

@@ -50,9 +50,9 @@ module pcp_queue_tb;
   localparam int          SPEC_LIST_MAX   = 32;
   localparam int          SPEC_LIST_N_MAX = 4096;
 
-  // packed jobs: no build of this release accepts more than one frame
+  // packed jobs: decode in the builds with list decoding, encode in none of this release
   localparam int          SPEC_FRAMES_MAX = 32;
-  localparam bit          SPEC_PACK_DEC   = 1'b0;
+  localparam bit          SPEC_PACK_DEC   = LIST_EN;
   localparam bit          SPEC_PACK_ENC   = 1'b0;
 
   // clock, reset and random numbers
@@ -473,6 +473,7 @@ module pcp_queue_tb;
     j.in_addr    = d.in_addr;
     j.out_addr   = d.out_addr;
     j.comb_addr  = d.comb_addr;
+    j.frames     = sw_pack_en ? frames_t'(d.frames) : '0;
     return j;
   endfunction
 
@@ -2815,7 +2816,7 @@ module pcp_queue_tb;
         d.flags = '0;
         if (f == 1) want = ST_OK;
         else if (f > SPEC_FRAMES_MAX || above) want = ST_INVALID;
-        else want = ST_UNSUPPORTED;
+        else want = SPEC_PACK_DEC ? ST_OK : ST_UNSUPPORTED;
         expect_eq(spec_status(d, DEC), want, $sformatf("rule at N = %0d, F = %0d", largest[i][0], f));
       end
     end

@@ -20,11 +20,14 @@ PCP_TEST(pack_en_regs) {
   env.power_on();
   PCP_CHECK_EQ(env.rd(PCP_CTRL), 0, "CTRL after reset");
 
-  // CAP bits 19 and 20 clear in every build of this release, and every other field as before
+  // CAP bit 19 set in the builds with list decoding, bit 20 clear in every build of this release,
+  // and every other field as before
   const uint32_t cap = env.rd(PCP_CAP);
-  PCP_CHECK_EQ(cap & (PCP_CAP_PACK_DEC_EN | PCP_CAP_PACK_ENC_EN), 0, "CAP packed decode and encode bits");
+  PCP_CHECK_EQ(cap & (PCP_CAP_PACK_DEC_EN | PCP_CAP_PACK_ENC_EN), build().list_en ? PCP_CAP_PACK_DEC_EN : 0u,
+               "CAP packed decode and encode bits");
   PCP_CHECK_EQ(cap, cap_expected(), "CAP");
-  check(!pack_decode_accepted(build()) && !pack_encode_accepted(build()), "the build description accepts packed jobs");
+  check(pack_decode_accepted(build()) == build().list_en && !pack_encode_accepted(build()),
+        "the build description of packed jobs");
   env.wr(PCP_CAP, 0xFFFFFFFF);
   PCP_CHECK_EQ(env.rd(PCP_CAP), cap, "CAP after a write");
   PCP_CHECK_EQ(env.rd(PCP_VERSION), 0x00010002, "VERSION");
@@ -53,8 +56,9 @@ PCP_TEST(pack_en_regs) {
   PCP_CHECK_EQ(env.rd(PCP_CAP), cap, "CAP after a second reset");
 }
 
-// with PACK_EN set the rings fetch and run as before, and a decode of FRAMES 1 completes with
-// this build's status
+// with PACK_EN set the rings fetch and run as before, and a job of FRAMES 1 completes with this
+// build's status; a decode of two frames is left to the packed decode tests where the build
+// accepts it
 PCP_TEST(pack_en_jobs) {
   Env env;
   env.power_on();
@@ -68,9 +72,12 @@ PCP_TEST(pack_en_jobs) {
   two.frames = 1;
   Expect e;
   e.record.status = validate(two, true, build(), true);
-  PCP_CHECK_EQ(e.record.status, ST_UNSUPPORTED, "model status of a decode of two frames");
-  const uint16_t index = env.put(true, two, e);
-  env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + PCP_DESC_FRAMES, 1);
+  PCP_CHECK_EQ(e.record.status, pack_decode_accepted(build()) ? ST_OK : ST_UNSUPPORTED,
+               "model status of a decode of two frames");
+  if (!pack_decode_accepted(build())) {
+    const uint16_t index = env.put(true, two, e);
+    env.mem.wr8(env.entry_addr(env.dec, index, kDescBytes) + PCP_DESC_FRAMES, 1);
+  }
   Expect encode_expect;
   encode_expect.record.status = validate(two, false, build(), true);
   PCP_CHECK_EQ(encode_expect.record.status, ST_UNSUPPORTED, "model status of an encode of two frames");
@@ -79,7 +86,7 @@ PCP_TEST(pack_en_jobs) {
   env.mem.wr8(env.entry_addr(env.enc, encode_index, kDescBytes) + PCP_DESC_FRAMES, 1);
   env.doorbell(true);
   env.doorbell(false);
-  env.collect(4);
+  env.collect(pack_decode_accepted(build()) ? 3 : 4);
   for (const CplRecord& r : env.records)
     check(r.c.crc_pass == 0, "record tag %x: CRC_PASS %08x", r.c.tag, r.c.crc_pass);
 }
