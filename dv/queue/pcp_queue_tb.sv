@@ -2909,7 +2909,7 @@ module pcp_queue_tb;
       drain(0);
       for (int ring = 0; ring < 2; ring++) begin
         for (int want = 0; want < 3; want++) begin
-          if (seen[ring][want] == 0 && !(pack == 0 && want == 2)) begin
+          if (seen[ring][want] == 0 && !(want == 2 && (pack == 0 || (ring == DEC && SPEC_PACK_DEC)))) begin
             fail($sformatf("PACK_EN %0d ring %0d: no job expected %s", pack, ring,
                            (want == 0) ? "OK" : (want == 1) ? "INVALID" : "UNSUPPORTED"));
           end
