@@ -556,6 +556,18 @@ module pcp_dec_core
               rst_ni)
   `PCP_ASSERT(n_supported_a, !seq_start || start_n_log2 >= 4'(N_MIN_LOG2), clk_i, rst_ni)
 
+  // packed jobs
+  `PCP_ASSERT(pack_length_supported_a,
+              !seq_start || start_frames == '0 || start_n_log2 <= 4'(LIST_N_MAX_LOG2), clk_i,
+              rst_ni)
+  `PCP_ASSERT(pack_slots_fit_a,
+              !seq_start || 32'(start_n_log2) + 32'(start_slots_log2) <= N_MAX_LOG2, clk_i, rst_ni)
+  `PCP_ASSERT(pack_single_attempt_a, !(state_q == CORE_WAIT && pack_q), clk_i, rst_ni)
+  `PCP_COVER(pack_job_done_c, seq_done && !seq_aborted && pack_q, clk_i, rst_ni)
+  `PCP_COVER(pack_32_job_done_c,
+             seq_done && !seq_aborted && pack_q && slots_log2_q == list_log2_t'(5), clk_i, rst_ni)
+  `PCP_COVER(abort_in_pack_c, seq_done && seq_aborted && pack_q, clk_i, rst_ni)
+
   // hold and further attempts
   `PCP_ASSERT(decide_when_waiting_a, !decide_valid_i || state_q == CORE_WAIT, clk_i, rst_ni)
   `PCP_ASSERT(hold_keeps_next_job_out_a, !(state_q == CORE_WAIT && (job_ready_o || job_take)),

@@ -518,8 +518,20 @@ module pcp_dec_seq
               !step_end || 32'(beats_done_q) + 32'(beat_go) == beats_expected, clk_i, rst_ni)
 `endif
 
-  for (genvar m = 1; m <= LANES_LOG2; m++) begin : g_pack_cover
-    `PCP_COVER(pack_stage_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(m), clk_i, rst_ni)
+  // packed steps at every group size, G = 2^(LANES_LOG2 + 1 - stage)
+  `PCP_COVER(pack_stage_1_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(1), clk_i, rst_ni)
+  `PCP_COVER(pack_stage_2_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(2), clk_i, rst_ni)
+  if (LANES_LOG2 >= 3) begin : g_pack_stage_3
+    `PCP_COVER(pack_stage_3_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(3), clk_i, rst_ni)
+  end
+  if (LANES_LOG2 >= 4) begin : g_pack_stage_4
+    `PCP_COVER(pack_stage_4_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(4), clk_i, rst_ni)
+  end
+  if (LANES_LOG2 >= 5) begin : g_pack_stage_5
+    `PCP_COVER(pack_stage_5_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(5), clk_i, rst_ni)
+  end
+  if (LANES_LOG2 >= 6) begin : g_pack_stage_6
+    `PCP_COVER(pack_stage_6_c, beat_go && cur_pack_q && cur_stage_q == stage_t'(6), clk_i, rst_ni)
   end
   `PCP_COVER(pack_partial_beat_c,
              beat_go && cur_pack_q && frame_last && path_t'(span) != path_t'(stride - 1'b1), clk_i,
