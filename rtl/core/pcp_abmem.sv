@@ -265,7 +265,6 @@ module pcp_abmem
     ctl_d.word     = word;
     ctl_d.rep      = !list && (spine.tail == TAIL_REP);
     ctl_d.spc      = !list && (spine.tail == TAIL_SPC);
-    ctl_d.spc_mask = (IDX_W'(1) << (32'(spine.lo) + 1)) - 1'b1;
 
     // slot of each lane, group k of a packed consumer of stage m on lanes k * 2^(m-1) and up
     ctl_d.pack = ctl_d.valid && !cw_q1 && beat_c2_i.pack;
@@ -281,11 +280,14 @@ module pcp_abmem
       ctl_d.lanes[j] = (top >= stage_t'(LL)) || (j < (1 << top));
     end
 
+    // lanes of the node of stage spine.lo + 1 that ends the spine
+    span_mask      = (IDX_W'(1) << (32'(spine.lo) + 1)) - 1'b1;
+    ctl_d.spc_mask = span_mask;
+
     // decision of every path on its last leaf at L > 1, applied over the stored bits. The
     // mask bits name ranked positions of the slot that ran the leaf, which the record carries.
     ctl_d.decided = '0;
     index         = '0;
-    span_mask     = (IDX_W'(1) << (32'(spine.lo) + 1)) - 1'b1;
     if (list) begin
       unique case (spine.tail)
         TAIL_REP: begin
