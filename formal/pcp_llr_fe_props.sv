@@ -392,7 +392,11 @@ module pcp_llr_fe_props
                       (u_fe.u_split.total_q == '0) && (u_fe.u_split.frame_bytes_q == '0) &&
                       (u_fe.u_split.beats_q == '0) && !u_fe.u_place.chunk_valid_q)) &&
     (!(u_fe.state_q inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6}) ||
-     (32'(u_fe.u_split.in_len_q) == (32'(tok_frames) + 32'd1) * 32'(tok_e_len))) &&
+     ((32'(u_fe.u_split.in_len_q) == (32'(tok_frames) + 32'd1) * 32'(tok_e_len)) &&
+      (u_fe.u_split.start_pos == u_fe.u_split.start_next) &&
+      (32'(u_fe.u_split.end_pos) == 32'(u_fe.u_split.start_next) + 32'(tok_e_len)) &&
+      (u_fe.u_split.wrap_step_q ==
+       (N_MAX_LOG2 + 3)'(32'(tok_e_len) - (32'd1 << tok_n_log2) + 32'd16)))) &&
     (!(u_fe.state_q inside {3'd4, 3'd5, 3'd6, 3'd7}) ||
      ((u_fe.u_split.frame_q <= tok_frames) && (u_fe.u_split.chunk_q <= chunks_total) &&
       ((u_fe.u_split.chunk_q < chunks_total) || (u_fe.u_split.frame_q == tok_frames)) &&

@@ -51,23 +51,28 @@ module pcp_llr_split
 
   // job shape
   logic [POS_W-1:0]       length;
-  logic [POS_W-1:0]       start_pos;
-  logic [POS_W-1:0]       end_pos;
+  logic [POS_W-1:0]       start_next;
   logic [CHUNK_IDX_W:0]   chunks_total;
   logic [CHUNK_IDX_W:0]   half_chunks;
   logic [FRAMES_LOG2:0]   frame_count;
   logic [LEN_W-1:0]       in_len_q;
+  logic [POS_W-1:0]       start_pos;
+  logic [POS_W-1:0]       end_pos;
+  logic [RUN_W-1:0]       wrap_step_q;
 
   assign length       = POS_W'(1) << n_log2_i;
-  assign start_pos    = puncture_i ? length - POS_W'(e_len_i) : '0;
-  assign end_pos      = start_pos + POS_W'(e_len_i);
+  assign start_next   = puncture_i ? length - POS_W'(e_len_i) : '0;
   assign chunks_total = (CHUNK_IDX_W + 1)'(1) << (n_log2_i - 4'(CHUNK_LOG2));
   assign half_chunks  = chunks_total >> 1;
   assign frame_count  = {1'b0, frames_i} + 1'b1;
 
-  // the request is issued at least two cycles after the token is loaded
+  // The request and the first chunk come at least two cycles after the token is loaded, so the
+  // sums of the shape are registered to keep them off the chunk's path.
   always_ff @(posedge clk_i) begin
-    in_len_q <= LEN_W'(frame_count) * LEN_W'(e_len_i);
+    in_len_q    <= LEN_W'(frame_count) * LEN_W'(e_len_i);
+    start_pos   <= start_next;
+    end_pos     <= start_next + POS_W'(e_len_i);
+    wrap_step_q <= RUN_W'(e_len_i) - RUN_W'(length) + RUN_W'(CHUNK);
   end
 
   assign in_len_o     = 32'(in_len_q);
@@ -98,10 +103,10 @@ module pcp_llr_split
 
   assign pending_o = (chunk_q < chunks_total);
 
-  // The pair of the taken beat and the one before it holds every byte of the chunk, because a
-  // chunk spans at most sixteen bytes that follow the last byte taken. The byte of a lane is
-  // therefore found modulo 32 from the lead, which is its distance to the start of the older beat,
-  // less sixteen. The lead of run_q is that of a frame without a punctured head.
+  // A chunk's bytes follow the last byte taken and span at most sixteen, so they lie in the beat
+  // before the next one of the stream and in that next one, which the chunk takes when it needs
+  // it. The lead is the stream offset of lane 0 from the start of that next beat, so each lane's
+  // byte is picked modulo 32. run_q holds the lead before the punctured head is taken off.
   logic [RUN_W-1:0]       lead;
   logic [RUN_W-1:0]       last_lead;
   logic [RUN_W-1:0]       run_step;
@@ -115,8 +120,7 @@ module pcp_llr_split
   assign shift       = SHIFT_W'(lead) + SHIFT_W'(CHUNK);
   assign cur_beat    = need_beat_o ? beat_i : '0;
   assign pair        = {cur_beat, prev_q};
-  assign run_step    = (wrap ? RUN_W'(e_len_i) - RUN_W'(length) + RUN_W'(CHUNK) : RUN_W'(CHUNK)) -
-                       (need_beat_o ? RUN_W'(CHUNK) : '0);
+  assign run_step    = (wrap ? wrap_step_q : RUN_W'(CHUNK)) - (need_beat_o ? RUN_W'(CHUNK) : '0);
 
   // rate recovery
   always_comb begin
