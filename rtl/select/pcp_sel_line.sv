@@ -49,38 +49,39 @@ module pcp_sel_line
   assign wr_en_o    = wr_en_q;
 
   // line assembly
+  // the open line is reset with its fill, because a reset in the middle of a line would leave
+  // stale bytes above a fill of zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_q     <= '0;
       line_idx_q <= '0;
       wr_en_q    <= 1'b0;
+      line_q     <= '0;
     end else if (clear_i) begin
       fill_q     <= '0;
       line_idx_q <= '0;
       wr_en_q    <= 1'b0;
+      line_q     <= '0;
     end else begin
       wr_en_q <= (in_valid_i && line_full) || line_flush;
       if (in_valid_i) begin
         fill_q <= FILL_W'(fill_next);
         if (line_full) begin
           line_idx_q <= line_idx_q + 1'b1;
+          line_q     <= beat_t'(span >> AXI_DATA_W);
+        end else begin
+          line_q <= beat_t'(span);
         end
       end else if (line_flush) begin
         fill_q     <= '0;
         line_idx_q <= line_idx_q + 1'b1;
+        line_q     <= '0;
       end
     end
   end
 
   // the bytes past a full line start the next one
   always_ff @(posedge clk_i) begin
-    if (clear_i || line_flush) begin
-      line_q <= '0;
-    end else if (in_valid_i && line_full) begin
-      line_q <= beat_t'(span >> AXI_DATA_W);
-    end else if (in_valid_i) begin
-      line_q <= beat_t'(span);
-    end
     if (in_valid_i && line_full) begin
       wr_addr_q <= line_idx_q;
       wr_data_q <= beat_t'(span);
@@ -110,6 +111,7 @@ module pcp_sel_line
   `PCP_ASSERT(bytes_range_a, !in_valid_i || 32'(in_bytes_i) <= LANES / 8, clk_i, rst_ni)
   `PCP_ASSERT(word_within_bytes_a,
               !in_valid_i || (SPAN_W'(in_word_i) >> {in_bytes_i, 3'b000}) == '0, clk_i, rst_ni)
+  `PCP_ASSERT(flush_without_word_a, !(flush_i && in_valid_i), clk_i, rst_ni)
   `PCP_ASSERT(line_clean_a, (SPAN_W'(line_q) >> {fill_q, 3'b000}) == '0, clk_i, rst_ni)
   `PCP_COVER(word_across_lines_c, in_valid_i && line_full && fill_next[FILL_W-1:0] != '0, clk_i,
              rst_ni)

@@ -555,8 +555,9 @@ module pcp_select
   logic [FRAME_CNT_W-1:0] frames_out_q;
   logic [15:0]            frame_bytes;
 
+  // payload_len follows the job port outside a restart, so the length is taken from the token
   assign frame_bytes = tok_q.job.flags.out_codeword ? (16'(1) << (tok_q.job.n_log2 - 4'd3)) :
-                       ((payload_len + 16'd7) >> 3);
+                       ((tok_q.job.k_len - 16'(tok_q.job.crc_len) + 16'd7) >> 3);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
