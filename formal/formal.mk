@@ -50,6 +50,16 @@ FORMAL_PROOFS     += chase
 FORMAL_RTL_chase  := rtl/core/pcp_core_pkg.sv rtl/core/pcp_chase.sv
 FORMAL_DEFS_chase := +define+PCP_N_MAX_LOG2=6 +define+PCP_LANES=16
 
+# the REP and SPC records of the node decoders with 8 lanes, so that packed beats of 2 to 8 frames
+# and every slot are reached
+FORMAL_PROOFS        += node_rec
+FORMAL_RTL_node_rec  := rtl/core/pcp_core_pkg.sv rtl/core/pcp_node_rep.sv rtl/core/pcp_node_spc.sv
+FORMAL_DEFS_node_rec := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8
+
+# the slots that each record reaches are proved in full, the values of the records only to a
+# depth of 7 cycles with 4 lanes, because the solver had not finished depth 8 after 150 s
+FORMAL_TASKS_node_rec := prove bmc cover
+
 # the smallest builds: N = 32 with 8 lanes for the list manager, N = 64 with the 16 lanes that
 # the front end needs, and two chunks of N = 32 for the ranking
 FORMAL_DEFS_list     := +define+PCP_N_MAX_LOG2=5 +define+PCP_LANES=8

@@ -115,14 +115,6 @@ package pcp_core_pkg;
 
   typedef spc_rec_t [L_MAX-1:0] spc_tab_t;
 
-  // pending parity correction of the last SPC leaf
-  typedef struct packed {
-    logic             odd;
-    word_t            word;
-    word_t            word_mask;
-    logic [LANES-1:0] lanes;
-  } flip_t;
-
   // list decoding
   localparam int unsigned LIST_LOG2_W = $clog2(L_MAX_LOG2 + 1);
   localparam int unsigned PM_W = 16;
