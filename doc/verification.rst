@@ -349,6 +349,183 @@ Each case prints ``[PASS]`` with its checks and cycles, or ``[FAIL]`` with
 the seed and its first mismatches. ``make test-list CASES=...`` runs the
 named cases of this testbench alone, in the default build.
 
+Node decoder testbench
+----------------------
+
+``make test-nodes`` runs ``dv/nodes/pcp_node_l1_tb.sv``, which holds the five
+node decoders of L = 1 (REP, SPC, REP-SPC, rate-1 and leaf IF) on one beat
+input, in the default build (run ``l1``) and the layout build (``l1_pnr``),
+beside the runs of the list node decoders. The C++ testbench
+``dv/nodes/node_l1_tb.cpp`` drives the beat in its c3 stage with the
+operands of a node, and with junk in every field that the decoders do not
+read and in every lane outside the node. Its reference is written from the
+node rules of the decoder specification. The REP decision is the sign of the
+sum at full width, and the SPC record is the parity of the hard decisions
+with the lowest index of the smallest magnitude. REP-SPC is the REP rule on f
+of the two halves followed by the SPC rule on g, and the leaf IF writes the
+hard decision of f.
+
+A packed beat carries G = 2 · LANES / N_v frames, frame k of the beat in slot
+path + k and in its own lane group of both half words. The last beat of a
+step may hold fewer frames, with junk in the lanes above them. Packed beats
+are issued for nodes of up to LANES, and unpacked nodes of every length up to
+N_MAX issue their beats back to back.
+
+The testbench checks the following in every cycle:
+
+* the rate-1 and leaf IF writes in the cycle of the beat and the REP-SPC
+  write one cycle later, with every field (valid, pack, path, span, stage,
+  word) and the data bit of every lane that the node or its frames own; the
+  right half of a leaf IF write may be left out
+* each REP and SPC record in its slot exactly 5 cycles after its last beat,
+  and not a cycle earlier
+* no record of any other slot changing, including the records that no node
+  has written, which keep the value that reset left
+
+State that reset does not clear starts random. The testbench module
+asserts that the stimulus keeps to the packing rule (a packed beat is one
+beat of a node of at most LANES, with its slots below 32) and that every
+packed write stays inside its slots. The operand styles are uniform, ±127,
+values of −3 to 3, one magnitude for every lane, the channel range ±31, a few
+strong values among weak ones, zeros, a weak second half and weak values in
+the last beat only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - group
+     - stimulus
+   * - unpacked, every length
+     - each kind at every length it takes (REP-SPC at 8, leaf IF at 2), every
+       operand style, one to three nodes back to back in slots from 0
+   * - packed, every G
+     - each kind at every length up to LANES with F of 2, 3, G − 1, G,
+       G + 1, 2G − 1, 32 and a random count, every operand style
+   * - ties and saturation
+     - equal magnitudes, small values, ±127 and zeros, unpacked in a random
+       slot and packed with frames of mixed styles
+   * - SPC parity per frame
+     - 40 packed SPC steps whose frames have odd and even parity in patterns
+       of their own
+   * - REP sums near zero and full scale
+     - sums of −1, 0, +1, ±127 · N_v and one step inside them at every length,
+       and packed steps that mix these sums
+   * - record cycle
+     - 300 REP and SPC nodes, packed and unpacked, each changing the record of
+       its slot, so that the cycle in which it shows is seen
+   * - idle cycles between packed beats
+     - 120 packed steps with one to three idle cycles between their beats
+   * - one slot in consecutive cycles
+     - 200 runs of two to five REP and SPC nodes on one slot, back to back
+   * - nodes cut short
+     - 100 nodes of 4 · LANES and above stopped before their last beat,
+       which must leave no record, each followed by a whole node in the
+       same slot
+   * - other beats between nodes
+     - f, g and rate-0 beats and beats not valid with node fields set, which
+       must write nothing
+   * - random steps
+     - 600 random steps, packed and unpacked, back to back or with gaps
+
+Every cycle whose writes match counts one check, as does every record, and a
+failure prints the cycle, the beat and the lane or slot with the value seen
+and the value expected. The testbench first compares the widths of the ports
+with the field layouts it assumes and fails at once when they differ.
+
+Packed jobs in the decode core testbench
+----------------------------------------
+
+``make test-core`` runs the decode core testbench ``dv/core/core_tb.cpp`` in
+four processes. The runs ``default`` and ``pnr`` (with ``+quick``) decode jobs
+of one frame, and the runs ``packed`` and ``packed_pnr`` pass ``+packed`` to
+the same two models and decode packed jobs only. The testbench plays the
+front end, the profile cache and the selector. A packed job's token carries
+F − 1 in its frame count, and its channel buffer holds the frames in the
+packed layout of the decoder specification. Each frame is expected as
+``decode_l1`` of that frame alone, and the job's bound is the model's
+``bound_packed``.
+
+The selector model reads one codeword for each frame, frame f at rank f, and
+every bit must equal the model's, with the bits past N zero where N is below
+LANES. The job's last token must carry the tag, the status, the frame count,
+ATTEMPTS and LIST_USED of 1, and one path. A job that runs without an
+interlock stall must report decode cycles equal to the packed bound, and any
+other at least the bound. An aborted job's token must leave the core within
+16 cycles of the abort.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - jobs
+     - stimulus and checks
+   * - every length
+     - N = 32 to 4,096 at F = 2, 3, 7, 31 and 32 where the packed limit
+       allows, noiseless and noisy frames from 0 to 4 dB on random and
+       Bhattacharyya masks; the testbench's own walk of the packed charges
+       must total the model's bound for every job
+   * - leaf roots (DR-40)
+     - REP, SPC and rate-1 roots at N = 32 and 64 with F = 2, 3 and 32,
+       mixed and weak LLRs; at least one REP root job must hold frames of
+       both decisions
+   * - last SPC leaves (DR-39)
+     - noisy frames at N = 32 to 128 whose last leaf is an SPC node of 4 or
+       8, drawn again until every job holds frames that flip the leaf and
+       frames that do not; the flip of each frame is found by walking the
+       right spine from the channel and the decoded codeword, and must agree
+       with the SPC rule
+   * - node blocks
+     - masks of aligned blocks of each length from 2 to LANES, each of which
+       must show every node kind that can occur at that length
+   * - aborts
+     - an abort at the load of the token and at every cycle of a job of
+       N = 4 · LANES with F = 3 and of N = 32 with F = 32, each followed by a
+       packed, L = 1 or list job that must be exact; the aborts that land in
+       packed steps, in steps issued once a frame and in rate-0 leaves are
+       counted from the decode cycles of the aborted token
+   * - back to back
+     - a packed job of 32 frames at N = 32, an L = 32 job at N = 1,024 and an
+       L = 1 job at N = 32,768, every LLR saturated, in both orders (default
+       geometry only)
+   * - mixed back to back
+     - 40 packed and single-frame jobs (16 with ``+quick``) at any frame
+       count and list size, codeword reads held back by up to 1,500 cycles,
+       and one packed job passed through as INVALID; at least one packed job
+       must wait for a codeword release
+   * - held codeword
+     - a job behind one whose codeword the selector holds, with the packed
+       job in front, behind or on both sides; a packed job and a job behind
+       one must each be seen waiting for the release
+
+Each job counts one check, as does each case that must be reached, which
+prints what it saw.
+
+Front-end testbench
+-------------------
+
+``make test-fe`` runs the LLR front end with its channel buffer memory,
+combining write-back, ranking, frame split and placement
+(``dv/fe/pcp_llr_fe_bench.sv``) in the default and the layout build. The
+testbench serves the input read as the DMA does, one stream of
+ceil(F · E / 16) beats with the last one short, and ends the stream at once
+after an error or a cancel. After each job's token it reads the buffer
+through the decoder's port and compares every frame with the model's front
+end of that frame alone, placed by the packed layout.
+
+The first part runs every N from 32 to 4,096 (to N_MAX in the layout build)
+at E of N, N − 1, N/2 + 3 and a random value, with and without puncturing,
+and N = 32 at every E from 1 to 17, each at F = 1, 2, 3, the largest F that
+fits and a random count, with the read and the hand-over always ready. A load
+of F frames may take at most the cycles of one frame plus (F − 1) ·
+(N / 16 + 1). The second part runs 600 random jobs (150 with ``+quick``)
+under read backpressure, one in 16 with an error on a random beat, which must
+end DMA_ERROR, and one in 16 with an abort at a random cycle, which must end
+ABORTED or leave an exact buffer. The run fails unless it has seen a frame
+end that shares a beat with the next frame's end, a frame that crosses a
+beat, a last frame that ends inside its beat, a failed read and an aborted
+load.
+
 Accuracy
 --------
 
@@ -767,16 +944,68 @@ backpressure on every channel, and reordering and interleaving across IDs.
      - junk of 0x03, 0x1F and 0xFF in descriptor byte 0x0D of L = 1, list,
        adaptive, Chase, combining, ``OUT_CODEWORD``, scatter-list and encode
        jobs, first with PACK_EN clear, where each must equal the model's
-       result of a clean descriptor, then with PACK_EN set (DR-42)
+       result of a clean descriptor, then with PACK_EN set, where each
+       descriptor that the build rejects must match the model (DR-42)
    * - ``packed_one_frame``
      - the same job kinds with PACK_EN clear and set and ``FRAMES`` of 0,
        records, outputs and combining buffers compared with each other and
        with the model
    * - ``packed_validation``
      - 34 descriptors with PACK_EN set, each packed check alone and several
-       together, INVALID before UNSUPPORTED, jobs of more than one frame
-       UNSUPPORTED while CAP bits 19 and 20 are clear, and no access but the
-       descriptor read and the record write; also on the layout build
+       together, INVALID before UNSUPPORTED, encode jobs of more than one
+       frame UNSUPPORTED, and packed decode UNSUPPORTED in the build without
+       list decoding; every rejected descriptor does no access but its
+       descriptor read and record write, and a descriptor that the build
+       accepts is left to the packed decode tests; also on the layout build
+   * - ``packed_frames_byte_enabled``
+     - byte 0x0D of 0x03 on a decode with a 63-byte result buffer, with
+       ``OUT_CODEWORD``, shortened with scatter lists, at L = 4, adaptive and
+       with Chase, with an error response on any read past the job's own
+       input; with PACK_EN clear each job has one frame, and with PACK_EN set
+       the four frames must match the model (DR-42)
+   * - ``packed_noiseless_every_n``
+     - noiseless packed jobs at every N from 32 to 4,096 with F of 2, 3, 7,
+       31 and 32 where the packed limit allows, random K, with and without a
+       CRC
+   * - ``packed_leaf_roots``
+     - REP, SPC and rate-1 roots at N = 32 and 64 with F = 2, 3 and 32,
+       noisy and noiseless frames side by side (DR-40); also on the layout
+       build
+   * - ``packed_spc_flips``
+     - noisy frames whose last leaf is an SPC node of 8, of 4, or of 4 inside
+       a REP-SPC node, at N = 32 to 128 with F of 4, 7 and 32, each frame
+       found by the model so that the leaf flips in some frames and not in
+       others (DR-39)
+   * - ``packed_crc_mixed``
+     - noisy jobs at N = 32 to 1,024 whose frames pass and fail their CRC in
+       a mixed pattern, so that CRC_OK is clear, beside jobs whose frames all
+       pass or all fail
+   * - ``packed_rate_matching``
+     - E below 16 so that a beat holds several frames, odd E by shortening,
+       puncturing, ``OUT_CODEWORD`` and scatter lists whose entries end inside
+       frames; each codeword output re-encodes to zero frozen bits
+   * - ``packed_aborts``
+     - a (256, 128) job of 16 frames aborted in its load, at seven points of
+       its decode and in its selection, each with a job of 32 frames behind
+       it; ABORTED with no result byte written, OK or ABORTED in selection
+   * - ``packed_dma_errors``
+     - 20 frames of (128, 64) with a read error in frame 0 and in the last
+       frame, an error on an input list entry, a zero-length input entry,
+       a write error in frame 0 and in the last frame, and an error on a
+       result list entry, each with a job behind it that must be exact
+   * - ``packed_back_to_back``
+     - a packed job of 32 saturated frames at N = 32, an L = 32 job at
+       N = 1,024 and an L = 1 job at N = 32,768 back to back under memory
+       stress, in both orders
+   * - ``packed_reset``
+     - reset of block and memory in the load, at two points of the decode
+       and in the selection of a packed job of 32 frames, and STOP until IDLE
+       then a reset of the block alone, each with an access in the first
+       cycle after reset and exact jobs afterwards
+   * - ``packed_layout_frames``
+     - 32 frames at N = 32, 64 and 128, the most that an N_MAX of 4,096
+       allows, with and without a CRC and ``OUT_CODEWORD``; also on the
+       layout build
    * - ``chase_abort_each_pattern``
      - (256, 136) jobs whose eight (L = 1) or six (L = 4) patterns all fail,
        aborted at about five points per attempt from the last LLR beat to the
@@ -933,7 +1162,21 @@ backpressure on every channel, and reordering and interleaving across IDs.
 Every list test takes its lengths from the build, so that L·N never exceeds
 N_MAX. ``make test-data`` also builds the layout configuration (16 lanes,
 N_MAX of 4,096) and runs every list test but ``list_codes`` on it, with L·N
-up to 4,096. The two runs end in one closing line.
+up to 4,096, together with ``packed_validation``, ``packed_leaf_roots`` and
+``packed_layout_frames``. The two runs end in one closing line.
+
+The packed decode tests (``dv/data/test_packed_decode.cpp``) first read CAP
+and fail unless bit 19 is set exactly where the model accepts packed decode,
+which is every build with list decoding. Each job is predicted by the model's
+packed decode, and before it is queued the model's result of every frame must
+equal the same frame decoded alone as a job of one frame, and a noiseless
+frame without puncturing must decode to its codeword. Beyond the record
+fields, every frame's result bytes and CRC_PASS bit are compared with the
+model, and the bytes around the result buffer must be unchanged. A job that
+fails or is aborted before its write-back must leave its result buffer
+untouched. The ratio of ``CYCLES`` to the packed bound is printed for every
+job. In the build without list decoding every such job must complete
+UNSUPPORTED with no access but its descriptor read and record write.
 
 Every combining job is checked beyond the model. When its record is read,
 the buffer holds the model's sums, its guard bytes and the bytes past a long
@@ -948,9 +1191,9 @@ tests set both flags from the record rules of the interface specification
 and the fault they inject.
 
 The reduced builds run as two suites of make test, ``data-nolist`` with the
-list and adaptive tests, ``chase_pattern_passes``, ``chase_all_patterns_fail``,
+list, adaptive and packed tests, ``chase_pattern_passes``, ``chase_all_patterns_fail``,
 ``chase_abort_each_pattern``, ``chase_reset`` and ``random_traffic_1``, and
-``data-nocombine`` with the combining tests, ``chase_combine_out_codeword``,
+``data-nocombine`` with the combining and packed tests, ``chase_combine_out_codeword``,
 ``chase_ranking`` and ``random_traffic_2``. The model takes the build's options
 from the same defines, so a job that needs the missing feature expects
 UNSUPPORTED and every other job is exact. These tests are linked into the
@@ -1016,6 +1259,13 @@ suite seed (``DATA_SEED``) moves every stream when it differs from 1.
        afresh with zeros, an earlier reception or random bytes
    * - encode
      - random N, K, E, CRC and masks, and bursts of long frames
+   * - packed
+     - where CAP bit 19 reads set, a quarter of the plain decode draws become
+       packed jobs of 2 to 32 frames at N = 32 to 256 within the packed
+       limit, at L = 1 with random K, E, rate matching, CRC,
+       ``OUT_CODEWORD`` and scatter lists, with PACK_EN set for the stream;
+       their results are compared with the model's packed decode as a whole,
+       and a stream with bit 19 set fails when it queued no packed job
    * - buffers
      - scatter lists on the input, result and combining buffers, junk in the
        reserved and unused descriptor fields, buffers that straddle 4 KB
@@ -1255,6 +1505,16 @@ core. Adaptive jobs cost cycles end to end beyond their retries, because the
 next job is kept out of the core until the selector has checked the first
 attempt's CRC.
 
+The packed decode run (``perf_packed_decode``) queues four packed jobs of 32
+noisy frames each at 3 dB, for (32, 16) with a 6-bit CRC and for (64, 32),
+(128, 64), (256, 128) and (1024, 512) with an 11-bit CRC, then the same 128
+frames as jobs of one frame. It
+reports the worst ratio of ``CYCLES`` to the packed bound (target 1.1) and
+frames per 1,000 cycles from the doorbell to the last record, for the packed
+jobs and for the single jobs (target 160 for the packed jobs at N = 32). The
+run fails when CAP bit 19 is clear, when a job is not OK with the model's
+record and output, or when a target is missed.
+
 The rate runs measure short jobs, for which the fetch, the completion writer
 and the DMA rather than the decode core set the pace. They queue 64 jobs of
 one length behind a single doorbell, decode jobs at L = 1 and encode jobs with
@@ -1454,7 +1714,8 @@ Proofs, coverage and mutants
 progress on small configurations of the FIFO, the round-robin arbiter, the
 job tracker, the profile cache, the DMA buffer, the read-channel credits, the
 completion writer, the list manager, the channel buffers of the LLR front
-end and its ranking of the least reliable positions, and checks the DMA
+end with its frame split and its ranking of the least reliable positions,
+and the slots of the REP and SPC records of the node decoders, and checks the DMA
 write side and the hold of combining reads to a bounded depth. Every other proof is a full proof, by PDR or by k-induction. Each has a cover run that shows its
 constraints still reach the interesting cases.
 ``make formal-sim`` runs the same properties as concurrent assertions under
@@ -1565,6 +1826,71 @@ completion writer (``free_a``).
    * - ``comb_read_a``
      - a combining read is requested only when no combining write-back is in
        progress and none of its writes awaits a response
+
+The same proof covers the frame split and placement of packed loads. Its
+build of N_MAX 64 takes jobs of N = 32 with two frames, with E, puncturing
+and the frame count free within the packed limit. Every byte of every frame
+is taken once from the two beats held, and the load ends with every beat of
+the job taken. Every half word slot of every frame is written once, in order
+and inside that frame's region of the buffer. The cover run reaches two
+frame ends in one beat, a frame that crosses a beat, a last frame that ends
+inside its beat and a packed token at the front end's output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``split_window_a``
+     - every chunk of a frame is taken from the two beats held
+   * - ``split_frame_bytes_a``, ``split_job_bytes_a``
+     - each frame ends after exactly E bytes, and the last frame with F · E
+       bytes taken
+   * - ``split_beats_a``
+     - the load ends with exactly ceil(F · E / 16) beats taken
+   * - ``place_order_a``, ``place_frame_a``
+     - each chunk is written to the next slot of its half, inside the slots
+       of its own frame
+   * - ``place_count_a``, ``place_tail_a``
+     - a frame's last chunk completes its N positions, and the job's last
+       chunk goes to the job's last slot
+   * - ``place_region_a``
+     - every write lands inside the slots of the job
+
+The REP and SPC records of the L = 1 node decoders (``node_rec``) are proved
+on ``pcp_node_rep`` and ``pcp_node_spc`` with N_MAX of 32. Beats and operands
+are free within the packing rule: a packed beat is the one beat of a node of
+at most LANES, starts at a slot that is a multiple of its frames a beat, and
+stays below slot 32, and a beat of one frame has a span of zero and a word
+below the node's word count. No operand is −128, which the f and g array
+cannot produce. The reference keeps each beat for the 5 cycles that its
+record takes to show, and reduces each group over its own pair of half
+segments: the sign of the full-width sum, the parity of the signs and the
+lowest index of the smallest magnitude.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - ``rep_own_slots_a``, ``spc_own_slots_a``
+     - a REP or SPC record changes only in the slots of the beat that
+       completed it, 5 cycles before, which are the slots from path to
+       path + span of a packed beat and the path of the last beat of a node
+       of one frame
+   * - ``rep_by_group_a``, ``spc_by_group_a``
+     - each slot of a packed beat, and the slot of a node of one frame that
+       fits one beat, takes the reduction of its own group
+
+The slot properties are a full proof by k-induction of depth 8 with
+bitwuzla at 8 lanes, so that packed beats of 2 to 8 frames and every slot
+are reached. The value properties are a bounded proof of depth 7 with
+bitwuzla at 4 lanes, because the solver time grows fast with the depth. The
+cover run at 8 lanes reaches a packed REP beat of 8 frames, a packed SPC beat
+whose first two frames differ in parity, and a packed SPC beat that ends at
+slot 31. ``make formal-sim`` runs the same properties under random stimulus.
 
 The ranking of the least reliable positions (``pcp_llr_rank``) is proved at
 N = 32 with 16 lanes, so that each load has two chunks. Loads go to either
@@ -1809,6 +2135,12 @@ run again by its suite first.
      - the profile compiler and DMA testbenches, which make test compiles
        with the simulator, compiled with Verilator on the default and layout
        parameters and on the default and no-combining builds
+
+make test also runs the packed runs of the decode core testbench
+(``core/packed``, ``core/packed_pnr``), the front-end testbench
+(``fe/default``, ``fe/pnr``) and the node decoder testbenches (``nodes/l1``,
+``nodes/l1_pnr`` beside ``nodes/default`` and ``nodes/pnr``). The report does
+not take their data, so code that only these runs reach counts as missed.
 
 A line is hit when a line point that spans it has a count above zero in any
 run. The branches are the arms of every ``if``, ``else if``, ``else`` and
