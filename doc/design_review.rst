@@ -217,19 +217,19 @@ make target that runs it. A finding whose cover has not run yet says so.
      - Packed decode of 4 frames of (32, 16) whose last leaf is SPC(8). One node beat decides all four frames and makes four parity flips, but L = 1 keeps one flip record, so three frames leave with odd parity and differ from the same frames decoded alone. Noiseless frames never flip.
      - high
      - Every per-path record of L = 1 becomes one per slot. The SPC flip is written and applied per lane group and latched in the codeword view.
-     - Not run yet: the packed decode path is not built. The model's self-tests (``test-model``) decode noisy packed jobs frame by frame against the same frames alone, and the planned top-level cover is noisy packed jobs ending in SPC leaves of 4 and 8 with flips in some frames only.
+     - ``packed_spc_flips`` (``test-data``): noisy packed jobs at N = 32 to 128 ending in SPC leaves of 8, of 4 and of 4 inside a REP-SPC node, with the flip in some frames only, against the model frame by frame. The SPC last-leaf jobs of the ``packed`` and ``packed_pnr`` runs of ``test-core``, each with frames that flip and frames that do not. The per-slot SPC record checks of ``test-nodes`` (runs ``l1`` and ``l1_pnr``), and the record proof ``node_rec`` of ``make formal``, which proves that a record changes only in the slots of its beat.
    * - DR-40
      - Packed decode of 4 frames of (32, 31), an SPC root. The low word holds each frame's positions 0 to 15 in lanes 16k to 16k + 15 and the high word positions 16 to 31 in the same lanes, so a reduction over 32 adjacent lanes mixes frames 0 and 1. REP and SPC roots at N = 64 behave the same way.
      - medium
      - Frame k of a packed beat owns lanes k·N_v/2 to (k+1)·N_v/2 − 1 of both half words, and every node reduction runs over that pair of half segments (decoder specification, Packed jobs).
-     - Not run yet: the packed decode path is not built. The planned cover is REP, SPC and rate-1 roots packed at N = 32 and 64 with F = 2, 3 and 32 against the model.
+     - ``packed_leaf_roots`` (``test-data``, default and layout builds) and the leaf root jobs of the ``packed`` and ``packed_pnr`` runs of ``test-core``: REP, SPC and rate-1 roots packed at N = 32 and 64 with F = 2, 3 and 32 against the model. The packed beats of every G in ``test-nodes`` (runs ``l1`` and ``l1_pnr``), checked group by group. The record proof ``node_rec`` of ``make formal``, whose bounded task checks that each slot of a packed beat takes its own group's reduction.
    * - DR-41
      - Packed encode of 32 frames of (32, 16) with C = 6. The 10 payload bits of a frame are CRC pieces of 8 and 2 bits, so a CRC table rebuilt per piece costs 2 cycles a frame and leaves exactly 16.0 coded bits per cycle with no cycle for reseeds, fill or drain. The selector pays 2 to 4 cycles a frame the same way.
      - medium
      - The CRC engines build the tables of a full word and of the tail length (K − C) mod LANES once per job and reseed per frame without a rebuild.
-     - Not run yet: neither packed path is built. The planned cover is the packed rows of ``make perf`` against their figures.
+     - The decode half is built. The selector's tables are covered by the packed decode tests of ``test-data``, whose CRC_PASS bits are checked frame by frame, and by ``perf_packed_decode`` (``make perf``), whose packed jobs of 32 frames at N = 32 must reach 160 frames per 1,000 cycles. The encode half is not built, so it is not run yet.
    * - DR-42
      - A driver written for release 1.2 leaves 0x03 in descriptor byte 0x0D, which that release ignores. A decode at N = 1,024 with a 63-byte result buffer would become a job of 4 frames that passes validation, reads 3,072 bytes past its input and writes 189 bytes past its result buffer.
      - medium
      - CTRL bit PACK_EN (reset 0) enables the FRAMES field. While it is clear the byte is ignored as before.
-     - ``packed_frames_byte`` and ``packed_one_frame`` (``test-data``): junk of 0x03, 0x1F and 0xFF in byte 0x0D on every job kind with PACK_EN clear gives the result of a clean descriptor, and the same descriptors with PACK_EN set give the model's result. ``pack_en_regs`` (``test-top``) and the queue testbench's packed checks (``test-queue``).
+     - ``packed_frames_byte`` and ``packed_one_frame`` (``test-data``): junk of 0x03, 0x1F and 0xFF in byte 0x0D on every job kind with PACK_EN clear gives the result of a clean descriptor, and the same descriptors with PACK_EN set give the model's result. ``packed_frames_byte_enabled`` (``test-data``): byte 0x03 on a decode with a 63-byte result buffer and on other decode kinds, with an error response on any read past the job's input, gives one frame with PACK_EN clear and the model's four frames with it set. ``pack_en_regs`` (``test-top``) and the queue testbench's packed checks (``test-queue``).
