@@ -1176,7 +1176,7 @@ model, and the bytes around the result buffer must be unchanged. A job that
 fails or is aborted before its write-back must leave its result buffer
 untouched. The ratio of ``CYCLES`` to the packed bound is printed for every
 job. In the build without list decoding every such job must complete
-UNSUPPORTED with no access but its descriptor read and record write.
+UNSUPPORTED, as the model predicts, with its result buffer untouched.
 
 Every combining job is checked beyond the model. When its record is read,
 the buffer holds the model's sums, its guard bytes and the bytes past a long
