@@ -2129,18 +2129,19 @@ run again by its suite first.
        traffic seed each, on the reduced top-level models
    * - ``core``, ``enc``, ``list``
      - the decode core, encoder and list manager testbenches at the default
-       and the layout geometry, and for ``list`` also the pointer table
-       testbench (``list/ptr-default``, ``list/ptr-pnr``)
+       and the layout geometry, for ``core`` also its packed runs
+       (``core/packed``, ``core/packed_pnr``), and for ``list`` also the
+       pointer table testbench (``list/ptr-default``, ``list/ptr-pnr``)
+   * - ``fe/default``, ``fe/pnr``
+     - the front-end testbench at the default and the layout geometry
    * - ``prof``, ``dma``
      - the profile compiler and DMA testbenches, which make test compiles
        with the simulator, compiled with Verilator on the default and layout
        parameters and on the default and no-combining builds
 
-make test also runs the packed runs of the decode core testbench
-(``core/packed``, ``core/packed_pnr``), the front-end testbench
-(``fe/default``, ``fe/pnr``) and the node decoder testbenches (``nodes/l1``,
-``nodes/l1_pnr`` beside ``nodes/default`` and ``nodes/pnr``). The report does
-not take their data, so code that only these runs reach counts as missed.
+The node decoder testbenches (``nodes/default``, ``nodes/pnr``,
+``nodes/l1``, ``nodes/l1_pnr``) are built without coverage, so the report
+takes no data from them.
 
 A line is hit when a line point that spans it has a count above zero in any
 run. The branches are the arms of every ``if``, ``else if``, ``else`` and
