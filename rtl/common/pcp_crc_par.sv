@@ -253,8 +253,13 @@ module pcp_crc_par
   // tail table, the same vectors behind tail_pad_q zero vectors so that they end at the tail's top
   always_comb begin
     for (int t = 0; t < int'(BUILD_STEP); t++) begin
-      tail_group[t] = (t >= int'(tail_pad_q)) ? group[t-int'(tail_pad_q)] :
-                                                prior_q[BUILD_STEP+t-int'(tail_pad_q)];
+      tail_group[t] = '0;
+      for (int pad = 0; pad < int'(BUILD_STEP); pad++) begin
+        if (int'(tail_pad_q) == pad) begin
+          tail_group[t] = (t >= pad) ? group[(t >= pad) ? t - pad : 0] :
+                                       prior_q[(t < pad) ? int'(BUILD_STEP) + t - pad : 0];
+        end
+      end
     end
   end
 
