@@ -226,6 +226,22 @@ module pcp_abmem_alpha
     !(beat_c3_i.valid && beat_c3_i.pack && (beat_c3_i.wr_sram || beat_c3_i.src == SRC_SRAM)),
     clk_i, rst_ni)
 
+  // an unpacked read leaves the lanes outside the node's half at zero
+  logic [LANES-1:0] read_lanes;
+  logic [LANES-1:0] outside_zero;
+
+  always_comb begin
+    read_lanes = half_lanes(beat_c3_i.stage);
+    for (int unsigned j = 0; j < LANES; j++) begin
+      outside_zero[j] = read_lanes[j] || (reg_a_o[j] == '0 && reg_b_o[j] == '0);
+    end
+  end
+
+  `PCP_ASSERT(
+    areg_outside_lanes_zero_a,
+    !(beat_c3_i.valid && !beat_c3_i.pack && beat_c3_i.src == SRC_REG) || outside_zero == '1, clk_i,
+    rst_ni)
+
   for (genvar s = 1; s <= LL; s++) begin : g_pack_cover
     `PCP_COVER(pack_areg_read_c,
                beat_c3_i.valid && beat_c3_i.pack && beat_c3_i.src == SRC_REG
