@@ -2249,10 +2249,12 @@ void test_packed_validation() {
   nolist.list_en = false;
   Build decode_only = packed_build();
   decode_only.pack_encode_en = false;
-  check(!pack_decode_accepted(shipped) && !pack_encode_accepted(shipped) && pack_decode_accepted(packed) &&
+  Build no_packed_decode;
+  no_packed_decode.pack_decode_en = false;
+  check(pack_decode_accepted(shipped) && !pack_encode_accepted(shipped) && pack_decode_accepted(packed) &&
             pack_encode_accepted(packed) && !pack_decode_accepted(nolist) && pack_encode_accepted(nolist),
         "CAP bits 19 and 20 of the build descriptions");
-  check(validate(desc, true, shipped, true) == ST_UNSUPPORTED, "packed decode with CAP bit 19 clear");
+  check(validate(desc, true, no_packed_decode, true) == ST_UNSUPPORTED, "packed decode with CAP bit 19 clear");
   check(validate(desc, true, nolist, true) == ST_UNSUPPORTED, "packed decode without list decoding");
   check(validate(desc, false, shipped, true) == ST_UNSUPPORTED, "packed encode with CAP bit 20 clear");
   check(validate(desc, false, decode_only, true) == ST_UNSUPPORTED && validate(desc, true, decode_only, true) == ST_OK,
@@ -2301,7 +2303,7 @@ void test_packed_validation() {
   std::vector<uint8_t> input(1024 * 2, 0x11);
   Descriptor failing = desc;
   failing.frames = 1;
-  const DecodeJob unsupported = decode_job(failing, 4, pack_bits(frozen), input, {}, shipped, true);
+  const DecodeJob unsupported = decode_job(failing, 4, pack_bits(frozen), input, {}, no_packed_decode, true);
   check(unsupported.record.status == ST_UNSUPPORTED && !unsupported.reads_mask && !unsupported.reads_input &&
             unsupported.output.empty() && unsupported.record.crc_pass == 0 && unsupported.record.attempts == 0,
         "packed decode UNSUPPORTED reads nothing");
