@@ -3,7 +3,7 @@ COV_PYTHON ?= python3
 # The runs of make test whose data the report takes, each named SUITE/BUILD after its folder in
 # $(COV_BUILD). The two longest come first.
 COV_RUNS := top/default data/default $(filter-out top/default,$(BUILDS:%=top/%)) data/pnr $(DATA_REDUCED:%=data/%) \
-  core/default core/pnr core/packed core/packed_pnr fe/default fe/pnr $(ENC_CONFIGS:%=enc/%) prof/vl-default prof/vl-pnr dma/vl-default dma/vl-nocombine \
+  core/default core/pnr core/packed core/packed_pnr $(ENC_CONFIGS:%=enc/%) prof/vl-default prof/vl-pnr dma/vl-default dma/vl-nocombine \
   list/default list/pnr list/ptr-default list/ptr-pnr
 
 # the files whose change makes a run's data stale

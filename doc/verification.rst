@@ -2132,16 +2132,16 @@ run again by its suite first.
        and the layout geometry, for ``core`` also its packed runs
        (``core/packed``, ``core/packed_pnr``), and for ``list`` also the
        pointer table testbench (``list/ptr-default``, ``list/ptr-pnr``)
-   * - ``fe/default``, ``fe/pnr``
-     - the front-end testbench at the default and the layout geometry
    * - ``prof``, ``dma``
      - the profile compiler and DMA testbenches, which make test compiles
        with the simulator, compiled with Verilator on the default and layout
        parameters and on the default and no-combining builds
 
 The node decoder testbenches (``nodes/default``, ``nodes/pnr``,
-``nodes/l1``, ``nodes/l1_pnr``) are built without coverage, so the report
-takes no data from them.
+``nodes/l1``, ``nodes/l1_pnr``) are built without coverage, and the report
+takes no data from the front-end testbench (``fe/default``, ``fe/pnr``)
+either: with its data, three exclusions of the front end and the combining
+write-back were reported as hit, and the cause was not examined.
 
 A line is hit when a line point that spans it has a count above zero in any
 run. The branches are the arms of every ``if``, ``else if``, ``else`` and

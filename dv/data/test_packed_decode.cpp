@@ -478,6 +478,20 @@ PCP_TEST(packed_noiseless_every_n) {
     }
     finish(env, jobs);
   }
+
+  // payloads of whole words of the selector, with and without a CRC, so that a frame's last
+  // word brings no new bit
+  std::vector<Queued> whole;
+  const int lanes = build().lanes;
+  for (const auto& [n, crc_len] : {std::pair<int, int>{7, 0}, std::pair<int, int>{8, 11}}) {
+    const int k = 2 * lanes + crc_len;
+    if (k > (1 << n) || !frames_fit(n, 3)) continue;
+    const std::vector<uint8_t> frozen = frozen_bhattacharyya(n, k, 1.0);
+    const Descriptor d = code_desc(n, k, 1 << n, crc_len);
+    whole.push_back(queue(env, frozen, d, make_frames(env, frozen, d, 3, Channel::noiseless), "whole-word payloads"));
+  }
+  check(!whole.empty(), "no whole-word payload fits this build");
+  finish(env, whole);
 }
 
 // DR-40: REP, SPC and rate-1 roots packed at N = 32 and 64, with strong and noisy frames side by side
