@@ -490,6 +490,17 @@ PCP_TEST(packed_noiseless_every_n) {
     const Descriptor d = code_desc(n, k, 1 << n, crc_len);
     whole.push_back(queue(env, frozen, d, make_frames(env, frozen, d, 3, Channel::noiseless), "whole-word payloads"));
   }
+  // and a frame whose payload fills the first codeword word exactly while the second word holds
+  // only the CRC, so that the payload ends on a word before the frame's last word
+  {
+    const int n = lanes == 64 ? 7 : 5;
+    const int crc_len = 8;
+    std::vector<uint8_t> frozen(size_t(1) << n, 1);
+    for (int i = 0; i < lanes + crc_len; ++i) frozen[size_t(i)] = 0;
+    const Descriptor d = code_desc(n, lanes + crc_len, 1 << n, crc_len);
+    if (frames_fit(n, 3))
+      whole.push_back(queue(env, frozen, d, make_frames(env, frozen, d, 3, Channel::noiseless), "payload of one word"));
+  }
   check(!whole.empty(), "no whole-word payload fits this build");
   finish(env, whole);
 }
