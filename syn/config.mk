@@ -28,6 +28,10 @@ export PLACE_DENSITY    ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
+# the reset is left untimed by the floorplan's repair alone
+export PRE_FLOORPLAN_TCL  = $(dir $(DESIGN_CONFIG))floorplan_reset_off.tcl
+export POST_FLOORPLAN_TCL = $(dir $(DESIGN_CONFIG))floorplan_reset_on.tcl
+
 # macros go in columns at the core's edges with their pins on the routing grid
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))pin_access.tcl

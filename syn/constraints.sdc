@@ -19,5 +19,9 @@ set_output_delay -min $output_min -clock clk $outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 4 $outputs
 
-# the reset input is asynchronous and is synchronized inside the block before any register uses it
-set_false_path -from [get_ports rst_ni]
+# A unit's rst_ni is the reset synchronizer's registered output, so it keeps the input budgets
+# above and its release is timed (recovery and removal at every reset pin, and the paths into
+# the readies). Only the block's own rst_ni, which feeds the synchronizer alone, is asynchronous.
+if {[llength [get_cells -quiet -hierarchical -filter "ref_name == pcp_reset_sync" *]] > 0} {
+  set_false_path -from [get_ports rst_ni]
+}
