@@ -144,8 +144,10 @@ gates-top: $(PNR_TOP_DIR)/sim/Vpcp_top
 	@grep -E '^\[(PASS|FAIL)\]' $(PNR_TOP_DIR)/sim/run.log || true
 	@grep -qE '^top: [1-9][0-9]* passed, 0 failed$$' $(PNR_TOP_DIR)/sim/run.log
 
-# every net routed (the route step stops otherwise), no router DRC or antenna violation, and
-# setup and hold met at both corners
+# every net routed (the route step stops otherwise), no router DRC or antenna violation, and at
+# both corners setup and hold met in every path group of the report, which holds one worst path a
+# group. The reset's recovery and removal checks form the group asynchronous, which every unit
+# must show, and the register paths the group of the clock.
 define PNR_CHECK
 import glob, json, sys
 base = glob.glob(f"{sys.argv[1]}/logs/asap7/*/base")[0]
@@ -163,12 +165,17 @@ print(f"cells {metrics['finish__design__instance__count__stdcell']}, "
 for corner in ("WC", "BC"):
     for delay, name in (("max", "setup"), ("min", "hold")):
         text = open(f"{reports}/corner_{corner}_{delay}.json").read()
-        path = json.loads(text[text.index("{"):])["checks"][0]
-        slack = path["slack"] * 1e12
-        print(f"{corner} {name} {slack:.1f} ps, {path['startpoint']} -> {path['endpoint']}")
-        if slack < 0:
-            bad.append(f"{corner} {name} slack {slack:.1f} ps")
-print("\n".join(bad) or "pnr: routed clean, setup and hold met at both corners")
+        checks = json.loads(text[text.index("{"):])["checks"]
+        groups = {path["path_group"]: path for path in checks}
+        for group in ("clk", "asynchronous"):
+            if group not in groups:
+                bad.append(f"{corner} {name}: no path in group {group}")
+        for group, path in sorted(groups.items()):
+            slack = path["slack"] * 1e12
+            print(f"{corner} {name} {group} {slack:.1f} ps, {path['startpoint']} -> {path['endpoint']}")
+            if slack < 0:
+                bad.append(f"{corner} {name} {group} slack {slack:.1f} ps")
+print("\n".join(bad) or "pnr: routed clean, setup and hold met in every path group at both corners")
 sys.exit(1 if bad else 0)
 endef
 export PNR_CHECK
