@@ -21,7 +21,8 @@ set_load 4 $outputs
 
 # A unit's rst_ni is the reset synchronizer's registered output, so it keeps the input budgets
 # above and its release is timed (recovery and removal at every reset pin, and the paths into
-# the readies). Only the block's own rst_ni, which feeds the synchronizer alone, is asynchronous.
-if {[llength [get_cells -quiet -hierarchical -filter "ref_name == pcp_reset_sync" *]] > 0} {
+# the readies). Only the block's own rst_ni, which feeds the synchronizer (u_reset_sync) alone,
+# is asynchronous.
+if {[llength [get_cells -quiet u_reset_sync.*]] > 0} {
   set_false_path -from [get_ports rst_ni]
 }
