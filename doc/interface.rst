@@ -214,13 +214,13 @@ has been taken at the master port, whatever beats it still holds for the
 client, and the beat takes the place of any beat that the client had not yet
 accepted. The held beats are discarded after it, and the client's next
 transfer waits until they are. A failed write transfer reaches its client as
-its done report. A response other than OKAY to a burst or a list entry
-raises the error of the job or ring that owns the transfer no later than 8
-cycles after that last beat or done report is first valid at the client
-port, whether or not the client is ready to take it and whatever the job's
-data path is doing. This bound holds for every client: the descriptor,
-frozen mask, payload, LLR, combining and list entry reads, and the record,
-result, output and combining write-back writes.
+its done report. Except in a read of several descriptors, a response other
+than OKAY to a burst or a list entry raises the error of the job or ring that
+owns the transfer no later than 8 cycles after that last beat or done report
+is first valid at the client port, whether or not the client is ready to
+take it and whatever the job's data path is doing. This bound holds for every
+client: the descriptor, frozen mask, payload, LLR, combining and list entry
+reads, and the record, result, output and combining write-back writes.
 
 Registers
 ---------
@@ -408,12 +408,14 @@ accepted again, alone, even when STOP has been set or the enable bit cleared
 in the meantime, since this read completes the one in progress. Only a failed
 read of one descriptor halts the ring, so the consumer index stops exactly on
 the entry whose read failed, every descriptor before it runs, and the
-descriptors behind it are read when the fetch resumes.
+descriptors behind it are read when the fetch resumes. A failed read of
+several descriptors raises no cause.
 
 When the ring halts, its HALT bit is set, its error cause is raised, and no
 record is written for the failed entry. Jobs already fetched run to
-completion. A read that fails after its ring's enable bit was cleared, or in
-the cycle in which it is cleared, raises the cause but does not set HALT.
+completion. A read of one descriptor that fails after its ring's enable bit
+was cleared, or in the cycle in which it is cleared, raises the cause but does
+not set HALT.
 Clearing the ring's enable bit clears its HALT bit, and setting the enable bit
 again resumes the fetch at the consumer index.
 
