@@ -405,7 +405,8 @@ These can stop short of the failed entry, because beats that the DMA still
 buffers when a later beat fails are dropped. When the read carried several
 descriptors, the block therefore reads the first descriptor that was not
 accepted again, alone, even when STOP has been set or the enable bit cleared
-in the meantime, since this read completes the one in progress. Only a failed
+in the meantime, since this read completes the one in progress. The re-read
+uses the BASE and SIZE_LOG2 in force when it is issued. Only a failed
 read of one descriptor halts the ring, so the consumer index stops exactly on
 the entry whose read failed, every descriptor before it runs, and the
 descriptors behind it are read when the fetch resumes. A failed read of
