@@ -991,9 +991,11 @@ A timeout of T sets the cause T cycles later than the oldest record alone
 would have set it, so a timeout of 1 delays it by one cycle. The reset values
 give one CPL cause per record.
 
-Writes to ``COALESCE_COUNT``, ``COALESCE_TIMEOUT`` and CPL_CONS take effect
-in the cycle in which ``s_axil_bvalid_o`` is raised for them, and in that
-cycle and every later one the conditions are evaluated with the new values. A write neither discards
+Writes to IRQ_STATUS and IRQ_ENABLE take effect in the cycle in which
+``s_axil_bvalid_o`` is raised for them. Writes to ``COALESCE_COUNT``,
+``COALESCE_TIMEOUT`` and CPL_CONS take effect in the cycle in which
+``s_axil_bvalid_o`` is raised for them, and in that cycle and every later one
+the conditions are evaluated with the new values. A write neither discards
 the records not yet signalled nor restarts the timeout, so a count lowered to
 the number of records waiting, or a timeout lowered below the time already
 waited, sets the cause in that cycle. Clearing CPL in IRQ_STATUS, or CPL_EN

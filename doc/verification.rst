@@ -2272,12 +2272,13 @@ The interrupt tests (``dv/top/test_irq.cpp``) record every record write
 response, every register write with the edge at which its response was
 raised, and every change of ``irq_o``. The run is then replayed through the
 coalescing rules of the interface specification, and every change of
-``irq_o`` must fall on the edge the rules give. The edges from a record
-response to the CPL cause and from a W1C to the clear are measured on the
-first record of each run and then held for the whole run, because the
-specification fixes neither. It requires only that the delay from the
-response to the count is the same for every record, which the replay
-checks.
+``irq_o`` must fall on the edge the rules give. The edge from a W1C to the
+clear is measured on the first record of each run and then held for the
+whole run, so the replay does not check it against the cycle that the
+interface specification gives. The edge from a record response to the CPL
+cause is measured and held in the same way, because the specification does
+not fix it. It requires only that the delay from the response to the count
+is the same for every record, which the replay checks.
 
 For the full-ring condition the replay keeps its own CPL_PROD, CPL_CONS and
 ring size from what crosses the ports. CPL_PROD advances on every OKAY
