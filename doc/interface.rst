@@ -95,9 +95,10 @@ AXI4-Lite
 
 The register port accepts one write and one read at a time. A write needs
 both its address and its data, which may arrive in either order or together.
-Byte strobes are honoured for every read-write register. An access to an
-offset that holds no register is answered OKAY, a read of it returns zero and
-a write to it has no effect. The port never answers SLVERR or DECERR.
+Byte strobes are honoured for every read-write register. The two low
+address bits are ignored. An access to an offset that holds no register is
+answered OKAY, a read of it returns zero and a write to it has no effect. The
+port never answers SLVERR or DECERR.
 
 AXI4 master IDs
 ~~~~~~~~~~~~~~~
