@@ -1471,6 +1471,7 @@ make test, with memory that answers without delay. The decode run
 queues eight (32768, 29492) frames at L = 1 and reports the worst ratio of
 ``CYCLES`` to the bound (target 1.1) and the information throughput at
 333 MHz from the spacing of the first and last records (target 1 Gbit/s).
+Information throughput counts the K − C payload bits of a frame.
 The encode run queues eight N = 32,768 frames with four decode jobs loading
 beside them and reports coded bits per cycle from the spacing of the first
 and last encode records (target 32). The list run queues eight (2048, 1723)
@@ -1487,7 +1488,7 @@ ratio, which has no target.
 
 The Chase decode run repeats the decode run with an 11-bit CRC, T = 4 and
 P = 16, on eight frames that the model decodes at once, and reports the same
-ratio and the payload throughput (targets 1.1 and 1 Gbit/s). The Chase
+ratio and the information throughput (targets 1.1 and 1 Gbit/s). The Chase
 pattern run decodes one frame with Chase off and on, (32768, 29492) at L = 1
 with four patterns and (2048, 1723) at L = 4 with eight, all failing, and
 reports the decode cycles that the patterns add per pattern over the bound of
