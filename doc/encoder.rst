@@ -142,6 +142,9 @@ that has not entered pass 1 when its input ends never enters it.
      - two of LANES vectors of 24 bits
 
 Arrays of more than 4,096 bits are RAM macros, the others flip-flops.
+``pcp_ram_1rw`` returns read data on the second clock edge after the read
+with OUT_REG set and on the first without it, holds it until the next read,
+and a write leaves it unchanged.
 
 Throughput
 ~~~~~~~~~~
