@@ -95,9 +95,10 @@ AXI4-Lite
 
 The register port accepts one write and one read at a time. A write needs
 both its address and its data, which may arrive in either order or together.
-Byte strobes are honoured for every read-write register. An access to an
-offset that holds no register is answered OKAY, a read of it returns zero and
-a write to it has no effect. The port never answers SLVERR or DECERR.
+Byte strobes are honoured for every read-write register. The two low
+address bits are ignored. An access to an offset that holds no register is
+answered OKAY, a read of it returns zero and a write to it has no effect. The
+port never answers SLVERR or DECERR.
 
 AXI4 master IDs
 ~~~~~~~~~~~~~~~
@@ -214,13 +215,13 @@ has been taken at the master port, whatever beats it still holds for the
 client, and the beat takes the place of any beat that the client had not yet
 accepted. The held beats are discarded after it, and the client's next
 transfer waits until they are. A failed write transfer reaches its client as
-its done report. A response other than OKAY to a burst or a list entry
-raises the error of the job or ring that owns the transfer no later than 8
-cycles after that last beat or done report is first valid at the client
-port, whether or not the client is ready to take it and whatever the job's
-data path is doing. This bound holds for every client: the descriptor,
-frozen mask, payload, LLR, combining and list entry reads, and the record,
-result, output and combining write-back writes.
+its done report. Except in a read of several descriptors, a response other
+than OKAY to a burst or a list entry raises the error of the job or ring that
+owns the transfer no later than 8 cycles after that last beat or done report
+is first valid at the client port, whether or not the client is ready to
+take it and whatever the job's data path is doing. This bound holds for every
+client: the descriptor, frozen mask, payload, LLR, combining and list entry
+reads, and the record, result, output and combining write-back writes.
 
 Registers
 ---------
@@ -405,15 +406,18 @@ These can stop short of the failed entry, because beats that the DMA still
 buffers when a later beat fails are dropped. When the read carried several
 descriptors, the block therefore reads the first descriptor that was not
 accepted again, alone, even when STOP has been set or the enable bit cleared
-in the meantime, since this read completes the one in progress. Only a failed
+in the meantime, since this read completes the one in progress. The re-read
+uses the BASE and SIZE_LOG2 in force when it is issued. Only a failed
 read of one descriptor halts the ring, so the consumer index stops exactly on
 the entry whose read failed, every descriptor before it runs, and the
-descriptors behind it are read when the fetch resumes.
+descriptors behind it are read when the fetch resumes. A failed read of
+several descriptors raises no cause.
 
 When the ring halts, its HALT bit is set, its error cause is raised, and no
 record is written for the failed entry. Jobs already fetched run to
-completion. A read that fails after its ring's enable bit was cleared, or in
-the cycle in which it is cleared, raises the cause but does not set HALT.
+completion. A read of one descriptor that fails after its ring's enable bit
+was cleared, or in the cycle in which it is cleared, raises the cause but does
+not set HALT.
 Clearing the ring's enable bit clears its HALT bit, and setting the enable bit
 again resumes the fetch at the consumer index.
 
@@ -988,9 +992,11 @@ A timeout of T sets the cause T cycles later than the oldest record alone
 would have set it, so a timeout of 1 delays it by one cycle. The reset values
 give one CPL cause per record.
 
-Writes to ``COALESCE_COUNT``, ``COALESCE_TIMEOUT`` and CPL_CONS take effect
-in the cycle in which ``s_axil_bvalid_o`` is raised for them, and in that
-cycle and every later one the conditions are evaluated with the new values. A write neither discards
+Writes to IRQ_STATUS and IRQ_ENABLE take effect in the cycle in which
+``s_axil_bvalid_o`` is raised for them. Writes to ``COALESCE_COUNT``,
+``COALESCE_TIMEOUT`` and CPL_CONS take effect in the cycle in which
+``s_axil_bvalid_o`` is raised for them, and in that cycle and every later one
+the conditions are evaluated with the new values. A write neither discards
 the records not yet signalled nor restarts the timeout, so a count lowered to
 the number of records waiting, or a timeout lowered below the time already
 waited, sets the cause in that cycle. Clearing CPL in IRQ_STATUS, or CPL_EN

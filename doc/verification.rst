@@ -1471,6 +1471,7 @@ make test, with memory that answers without delay. The decode run
 queues eight (32768, 29492) frames at L = 1 and reports the worst ratio of
 ``CYCLES`` to the bound (target 1.1) and the information throughput at
 333 MHz from the spacing of the first and last records (target 1 Gbit/s).
+Information throughput counts the K − C payload bits of a frame.
 The encode run queues eight N = 32,768 frames with four decode jobs loading
 beside them and reports coded bits per cycle from the spacing of the first
 and last encode records (target 32). The list run queues eight (2048, 1723)
@@ -1487,7 +1488,7 @@ ratio, which has no target.
 
 The Chase decode run repeats the decode run with an 11-bit CRC, T = 4 and
 P = 16, on eight frames that the model decodes at once, and reports the same
-ratio and the payload throughput (targets 1.1 and 1 Gbit/s). The Chase
+ratio and the information throughput (targets 1.1 and 1 Gbit/s). The Chase
 pattern run decodes one frame with Chase off and on, (32768, 29492) at L = 1
 with four patterns and (2048, 1723) at L = 4 with eight, all failing, and
 reports the decode cycles that the patterns add per pattern over the bound of
@@ -2272,12 +2273,13 @@ The interrupt tests (``dv/top/test_irq.cpp``) record every record write
 response, every register write with the edge at which its response was
 raised, and every change of ``irq_o``. The run is then replayed through the
 coalescing rules of the interface specification, and every change of
-``irq_o`` must fall on the edge the rules give. The edges from a record
-response to the CPL cause and from a W1C to the clear are measured on the
-first record of each run and then held for the whole run, because the
-specification fixes neither. It requires only that the delay from the
-response to the count is the same for every record, which the replay
-checks.
+``irq_o`` must fall on the edge the rules give. The edge from a W1C to the
+clear is measured on the first record of each run and then held for the
+whole run, so the replay does not check it against the cycle that the
+interface specification gives. The edge from a record response to the CPL
+cause is measured and held in the same way, because the specification does
+not fix it. It requires only that the delay from the response to the count
+is the same for every record, which the replay checks.
 
 For the full-ring condition the replay keeps its own CPL_PROD, CPL_CONS and
 ring size from what crosses the ports. CPL_PROD advances on every OKAY
