@@ -425,8 +425,8 @@ attempts. The requirement is decode cycles at or below 1.1 times the bound
 for (32768, 29492) at L = 1, and at or below 1.15 times the bound for
 (2048, 1723) with a CRC at L = 4. Select cycles run from the cycle in which the
 selector takes the job to the cycle in which its last result word is in the
-result buffer, and are reported apart. Decode cycles are never below the
-bound. The tests compare the cycle fields of a record with the bound and the
+result buffer, and are reported apart. A job that decodes to its last node
+never reports decode cycles below the bound. The tests compare the cycle fields of a record with the bound and the
 timing rules, not with an exact value.
 
 Packed jobs
