@@ -993,7 +993,9 @@ would have set it, so a timeout of 1 delays it by one cycle. The reset values
 give one CPL cause per record.
 
 Writes to IRQ_STATUS and IRQ_ENABLE take effect in the cycle in which
-``s_axil_bvalid_o`` is raised for them. Writes to ``COALESCE_COUNT``,
+``s_axil_bvalid_o`` is raised for them, so a W1C clears its cause at the end
+of that cycle, and ``irq_o`` changes in the next cycle after either write.
+Writes to ``COALESCE_COUNT``,
 ``COALESCE_TIMEOUT`` and CPL_CONS take effect in the cycle in which
 ``s_axil_bvalid_o`` is raised for them, and in that cycle and every later one
 the conditions are evaluated with the new values. A write neither discards

@@ -2271,15 +2271,19 @@ the interface specification gives for each cycle.
 
 The interrupt tests (``dv/top/test_irq.cpp``) record every record write
 response, every register write with the edge at which its response was
-raised, and every change of ``irq_o``. The run is then replayed through the
-coalescing rules of the interface specification, and every change of
-``irq_o`` must fall on the edge the rules give. The edge from a W1C to the
-clear is measured on the first record of each run and then held for the
-whole run, so the replay does not check it against the cycle that the
-interface specification gives. The edge from a record response to the CPL
-cause is measured and held in the same way, because the specification does
-not fix it. It requires only that the delay from the response to the count
-is the same for every record, which the replay checks.
+raised, and every change of ``irq_o``. A signal that changes at edge e holds
+its new value from cycle e on. While the CPL cause of the first record of each
+run is set, IRQ_ENABLE is cleared and set again, and ``irq_o`` must change one
+edge after each response is raised. The W1C that follows must make ``irq_o``
+fall one edge after its response is raised, as the interface specification
+gives. The run is then replayed through the coalescing rules of
+the interface specification, and every change of ``irq_o`` must fall on the
+edge the rules give. Every later W1C is replayed as clearing the cause as
+many edges after its handshake as that first one. The edge from a record
+response to the CPL cause is measured on the first record and held for the
+whole run, because the specification does not fix it. It requires only that
+the delay from the response to the count is the same for every record, which
+the replay checks.
 
 For the full-ring condition the replay keeps its own CPL_PROD, CPL_CONS and
 ring size from what crosses the ports. CPL_PROD advances on every OKAY

@@ -26,8 +26,8 @@ constexpr uint32_t kCplSizeLog2 = PCP_CPL_RING + PCP_RING_SIZE_LOG2;
 // coalescing registers and CPL_CONS act in the cycle the response is raised, the ring size in the next
 uint64_t effect_delay(uint32_t offset) { return offset == kCplSizeLog2 ? 2 : 1; }
 
-// edges as in the race tests: irq_o changes at edge e when first seen at cycle e, and a handshake
-// sampled before edge e is taken at e
+// edges as in the race tests: irq_o changes and a write response is raised at edge e when first seen
+// at cycle e, and a handshake sampled before edge e is taken at e
 class IrqBench {
  public:
   Env env;
@@ -91,8 +91,23 @@ class IrqBench {
     invalid_records(1);
   }
 
-  // reset, the port's leads, then one record and its W1C to learn the edges from response to cause
-  // and from W1C to clear
+  // a register write whose response, raised at edge r, must move irq_o at edge r + lag; returns the
+  // edge the response was raised
+  uint64_t expect_irq_edge(uint32_t offset, uint32_t value, uint64_t lag, const char* what) {
+    const size_t before = irq_changes.size();
+    land(offset, value, now() + 10);
+    const uint64_t raised = writes.back().raised;
+    run_to(raised + lag + 20);
+    const bool moved = irq_changes.size() > before;
+    check(irq_changes.size() == before + 1 && irq_changes[before] == raised + lag,
+          "%s: irq_o changes %zu times, first at edge %s, response raised at edge %llu gives %llu", what,
+          irq_changes.size() - before, moved ? std::to_string(irq_changes[before]).c_str() : "none",
+          (unsigned long long)raised, (unsigned long long)(raised + lag));
+    return raised;
+  }
+
+  // reset, the port's leads, then one record to learn the edge from response to cause, and the
+  // IRQ_ENABLE and W1C edges checked on its cause
   void power_on() {
     env.power_on();
     uint64_t start = now();
@@ -107,9 +122,14 @@ class IrqBench {
     env.tb.wait_until([&] { return !irq_changes.empty(); }, 1000, "the CPL cause of the first record");
     record_lag = irq_changes[0] - records[0];
     run_to(now() + 20);
-    uint64_t taken = land(PCP_IRQ_STATUS, PCP_IRQ_CPL, now() + 10);
-    env.tb.wait_until([&] { return irq_changes.size() >= 2; }, 100, "irq_o falling after W1C");
-    clear_lag = irq_changes[1] - taken;
+
+    // mask and unmask
+    expect_irq_edge(PCP_IRQ_ENABLE, 0, 1, "IRQ_ENABLE cleared with CPL set");
+    expect_irq_edge(PCP_IRQ_ENABLE, PCP_IRQ_CPL, 1, "IRQ_ENABLE set with CPL set");
+
+    // W1C, held for the replay as edges from the handshake
+    const uint64_t raised = expect_irq_edge(PCP_IRQ_STATUS, PCP_IRQ_CPL, 1, "W1C of CPL");
+    clear_lag = raised + 1 - writes.back().taken;
     env.collect(1);
     run_to(now() + 20);
     from = now();
